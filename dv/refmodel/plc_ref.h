@@ -1,0 +1,50 @@
+// Reference model interface
+
+#ifndef PLC_REF_H
+#define PLC_REF_H
+
+#include <stdint.h>
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Set the build geometry and the slice strap; also performs plc_ref_reset.
+void plc_ref_init(int sets, int tags, int sb_lines, int slice_id);
+
+// Slice reset: clear tags, predictor, configuration and far memory to their reset state.
+void plc_ref_reset(void);
+
+// Far memory content at reset of the 64-byte line at line_addr (address >> 6).
+void plc_ref_far_pattern(int64_t line_addr, svBitVecVal *data);
+
+// Visible entries, called in acceptance order.
+// A legal read: expected data into data (512 bits); returns the expected RRESP.
+int plc_ref_read(int64_t addr, int hint, svBitVecVal *data);
+// A legal write (strb is 64 bits); returns the expected BRESP.
+int plc_ref_write(int64_t addr, int hint, const svBitVecVal *data, const svBitVecVal *strb);
+// A marker: offset is the register byte offset (0x008, 0x00C, 0x010, 0x014), value as written.
+void plc_ref_marker(int offset, int value);
+// A maintenance step of the walker for one set (flush = 1, invalidate = 0) over [lo, hi].
+void plc_ref_maint(int set, int flush, int64_t lo, int64_t hi);
+
+// Decision events (structural decisions and maintenance steps) in order, laid out as
+// plc_pkg::trace_t without its order field. Returns 0 when none is pending.
+int plc_ref_event_pop(svBitVecVal *trace);
+
+// Expected far writes (write-backs) in order of decision. Returns 0 when none is pending.
+int plc_ref_writeback_pop(int64_t *line_addr, svBitVecVal *data);
+
+// Tag dump: entry i (0 .. count-1) of a set, sorted by start. Returns 0 past the last one.
+// Fields as read through DBG_DATA0..7 (data0, tag, start, key, state[127:0] in state[4]).
+int plc_ref_dump(int set, int i, int *data0, int *tag, int *start, int *key, svBitVecVal *state);
+
+// Counter value as the register at offset (0x100 .. 0x144) would read after drain.
+int plc_ref_counter(int offset);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
