@@ -40,6 +40,16 @@ int plc_ref_writeback_pop(int64_t *line_addr, svBitVecVal *data);
 // Fields as read through DBG_DATA0..7 (data0, tag, start, key, state[127:0] in state[4]).
 int plc_ref_dump(int set, int i, int *data0, int *tag, int *start, int *key, svBitVecVal *state);
 
+// Placement of a super-block miss of need lines (section 8) over per-way arrays of 16
+// (entries past tags ignored). Returns the placement slot and the evicted ways as a mask.
+void plc_ref_place(int tags, const int *valid, const int *start, const int *size,
+                   const int *rank, int policy, int need, int *place, int *evict_mask);
+
+// Block-miss case (section 6.4) for resident way: case 0 grow, 1 relocate, 2 evict;
+// neighbor way and its new start (relocate).
+void plc_ref_bm_case(int tags, const int *valid, const int *start, const int *size, int way,
+                     int *bm_case, int *neighbor, int *new_start);
+
 // Counter value as the register at offset (0x100 .. 0x144) would read after drain.
 int plc_ref_counter(int offset);
 

@@ -127,7 +127,8 @@ package plc_pkg;
     REQ_WRITE  = 3'd1,
     REQ_MARKER = 3'd2,
     REQ_MAINT  = 3'd3,
-    REQ_DEBUG  = 3'd4
+    REQ_DEBUG  = 3'd4,
+    REQ_ILLEGAL = 3'd5
   } req_kind_e;
 
   typedef enum logic [1:0] {

@@ -1,0 +1,66 @@
+# Porgy-LLC slice
+
+BUILD   ?= build
+JOBS    ?= 2
+VERILATOR ?= verilator
+SLANG   ?= slang
+YOSYS   ?= yosys
+
+TOP_F   := rtl/plc_slice.f
+VL_WAIVE := rtl/lint/verilator.vlt
+
+# Shipped geometries: default, smallest, and the other tag and super-block sizes
+BUILDS  := default tags16 sb32 small
+DEFS_default :=
+DEFS_tags16  := +define+PLC_TAGS=16
+DEFS_sb32    := +define+PLC_SB_LINES=32
+DEFS_small   := +define+PLC_SETS=64 +define+PLC_TAGS=16 +define+PLC_SB_LINES=32
+SLANG_DEFS = $(subst +define+,-D,$(DEFS_$(1)))
+
+VL_SIM_FLAGS := --binary --assert --timing -Wno-fatal -j $(JOBS) -CFLAGS -O1
+
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-ref elab model synth clean
+
+all: lint test elab
+
+# Lint every shipped build with both front ends
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator -Wall ($$b)"; \
+	  $(VERILATOR) --lint-only -Wall $(VL_WAIVE) -f $(TOP_F) --top-module plc_slice $(DEFS_$$b); \
+	done
+
+lint-slang:
+	@set -e; \
+	echo "lint: slang (default)"; $(SLANG) -q -f $(TOP_F) --top plc_slice; \
+	echo "lint: slang (tags16)"; $(SLANG) -q -f $(TOP_F) --top plc_slice -DPLC_TAGS=16; \
+	echo "lint: slang (sb32)"; $(SLANG) -q -f $(TOP_F) --top plc_slice -DPLC_SB_LINES=32; \
+	echo "lint: slang (small)"; $(SLANG) -q -f $(TOP_F) --top plc_slice -DPLC_SETS=64 -DPLC_TAGS=16 -DPLC_SB_LINES=32
+
+# Unit, reference-model and top-level tests
+test:
+	@bash dv/scripts/run_tests.sh all
+
+test-unit:
+	@bash dv/scripts/run_tests.sh unit
+
+test-top:
+	@bash dv/scripts/run_tests.sh top
+
+test-ref:
+	@bash dv/scripts/run_tests.sh ref
+
+# Structural checks of the whole design in Yosys
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	@echo "elab: passed"
+
+# Murphi ordering models (outside CI)
+model:
+	@bash dv/scripts/run_models.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,126 @@
+#!/usr/bin/env bash
+# Test runner
+
+set -u
+mode=${1:-all}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+build=${BUILD:-build}
+jobs=${JOBS:-2}
+logs=$build/logs
+mkdir -p "$logs"
+
+known_file=dv/tests/cases/known_failures.txt
+passed=0
+failed=0
+known=0
+failures=()
+
+# Return 0 when a run name is listed as a known issue
+is_known() {
+  [ -f "$known_file" ] && grep -qE "^$1([[:space:]]|$)" "$known_file"
+}
+
+# Record one result from a log whose last summary line must say 0 failed
+record() {
+  local name=$1 status=$2 log=$3 key=${4:-$1}
+  if [ "$status" -eq 0 ] && grep -qE '^[A-Za-z]*:? ?[0-9]+ passed, 0 failed' "$log"; then
+    echo "PASS  $name"
+    passed=$((passed + 1))
+  elif is_known "$key"; then
+    echo "KNOWN $name (listed known issue, see $log)"
+    known=$((known + 1))
+  else
+    echo "FAIL  $name (see $log)"
+    tail -n 5 "$log" | sed 's/^/      /'
+    failed=$((failed + 1))
+    failures+=("$name")
+  fi
+}
+
+# Build one Verilator binary, or record a build failure
+build_bin() {
+  local name=$1 top=$2 dir=$3
+  shift 3
+  echo "build: $name"
+  if ! verilator --binary --assert --timing -Wno-fatal -j "$jobs" -CFLAGS -O1 \
+      "$@" --top-module "$top" -Mdir "$dir" > "$logs/build_$name.log" 2>&1; then
+    echo "FAIL  build_$name (see $logs/build_$name.log)"
+    tail -n 15 "$logs/build_$name.log" | sed 's/^/      /'
+    failed=$((failed + 1))
+    failures+=("build_$name")
+    return 1
+  fi
+  return 0
+}
+
+# Reference model self-test
+run_ref() {
+  local inc
+  inc=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
+  mkdir -p "$build/ref"
+  echo "build: refmodel"
+  if cc -O2 -std=c11 -Idv/refmodel -I"$inc" -o "$build/ref/test_ref" \
+      dv/refmodel/test_ref.c dv/refmodel/plc_ref.c -lm > "$logs/build_ref.log" 2>&1; then
+    "$build/ref/test_ref" > "$logs/refmodel.log" 2>&1
+    record refmodel $? "$logs/refmodel.log"
+  else
+    echo "FAIL  build_refmodel (see $logs/build_ref.log)"
+    failed=$((failed + 1))
+    failures+=("build_refmodel")
+  fi
+}
+
+# Unit testbenches, one folder each
+run_unit() {
+  local dir name
+  for dir in dv/unit/*/; do
+    name=unit_$(basename "$dir")
+    [ -f "$dir/files.f" ] || { echo "FAIL  $name (no files.f)"; failed=$((failed + 1)); failures+=("$name"); continue; }
+    if build_bin "$name" tb "$build/unit/$name" -f "$dir/files.f"; then
+      echo "run:   $name"
+      "$build/unit/$name/Vtb" > "$logs/$name.log" 2>&1
+      record "$name" $? "$logs/$name.log"
+    fi
+  done
+}
+
+# Top-level regression list: test seed [defines]
+run_top() {
+  local list=dv/tests/cases/regression.txt
+  [ -f "$list" ] || { echo "FAIL  top (no $list)"; failed=$((failed + 1)); failures+=("top"); return; }
+  local built=" " test seed defs tag dir
+  while read -r test seed defs; do
+    case "$test" in ''|'#'*) continue ;; esac
+    tag=$(echo "top $defs" | tr -c 'A-Za-z0-9\n' '_' | sed 's/__*/_/g; s/_$//')
+    dir=$build/$tag
+    if [[ "$built" != *" $tag "* ]]; then
+      # shellcheck disable=SC2086
+      if build_bin "$tag" tb_top "$dir" -f dv/tb/tb.f $defs; then
+        built="$built$tag "
+      else
+        built="$built$tag:failed "
+      fi
+    fi
+    if [[ "$built" == *" $tag:failed "* ]]; then
+      continue
+    fi
+    echo "run:   $test seed $seed $defs"
+    "$dir/Vtb_top" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      > "$logs/${test}_${seed}_$tag.log" 2>&1
+    record "${test} seed $seed${defs:+ $defs}" $? "$logs/${test}_${seed}_$tag.log" "$test"
+  done < "$list"
+}
+
+case "$mode" in
+  ref) run_ref ;;
+  unit) run_unit ;;
+  top) run_top ;;
+  all) run_ref; run_unit; run_top ;;
+  *) echo "usage: $0 all|ref|unit|top"; exit 2 ;;
+esac
+
+echo "known issues (failing, listed): $known"
+[ ${#failures[@]} -eq 0 ] || echo "failing: ${failures[*]}"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
