@@ -1,0 +1,188 @@
+=============
+Design Review
+=============
+
+The plan of the slice was reviewed before design work by reviewers who had only the
+requirements and the plan, and the revised plan was reviewed a second time in the same
+way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Each
+row gives the failing case, its severity, the fix in the design or the reason for none,
+and the test or run that covers it. Tests are named by their testbench names, and the
+Murphi models run with ``make model``. Later work that changes the architecture is
+reviewed the same way and adds rows here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 33 15
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - A fill M1 has line 8 of ``S`` pending and a read Ra held on it. A block miss,
+       chained behind M1 as M2, shifts line 8 up one slot, and a read Rb is held on the
+       same pending bit. M1 reports line 8 in place and releases both, and Rb reads the
+       new slot before M2 has moved the line there. If M2 keeps the bit set instead, Ra
+       is never released and M1, M2 and Ra wait for each other.
+     - Stale data or deadlock
+     - The hazard CAM has an entry per super-block per operation, two per MSHR. A held
+       request is tagged with the youngest MSHR that moves its line and is released only
+       by that MSHR.
+     - ``r1_two_ops_one_line``, pipeline Murphi model
+   * - R2
+     - ``S`` is filling in M1. A flush step evicts dirty ``V`` after ``S`` and creates
+       a victim record chained behind M1. A block miss on the top line of ``S`` grows
+       into the old slot of ``V`` and merges into M1, which fills the slot before the
+       record reads it out. The record then writes the line of ``S`` to the far address
+       of ``V``.
+     - Data loss and far memory corruption
+     - The plan allowed a merge only when nothing in the set is younger than the MSHR.
+       The design never merges a block miss into an older MSHR. Every block miss takes a
+       new MSHR chained behind the older operations of its set. The merge cannot
+       happen.
+     - ``r2_merge_flush``, message Murphi model
+   * - R3
+     - ``N`` is filling a 48-line footprint and a write to line 40 of ``N`` is held. A
+       block miss on ``S`` evicts ``N``. The far read of line 40 waits for the victim
+       record of ``N``, the record waits for the MSHR of ``N`` in the chain, and that
+       MSHR waits for line 40.
+     - Deadlock
+     - A far read waits only for victim groups that were live when its own MSHR was
+       allocated, so the eviction of its own allocation never blocks it.
+     - ``r3_own_victim``, message Murphi model deadlock check
+   * - R4
+     - ``Y`` is evicted with line ``X`` dirty (D1), and its record waits. ``X`` is read
+       again, forwarded D1, written with D2 and evicted again by a flush. A later read of
+       ``X`` is forwarded D1 from the older record, and the two far writes of ``X`` can
+       complete as D2 then D1.
+     - Stale data and data loss
+     - The design does not forward from the write-back buffer. A far read waits until
+       every older live victim group of its super-block has all its far B responses,
+       which also keeps the far writes of one line in order. A read that meets a line in
+       the write-back buffer therefore waits instead of being forwarded, which is a known
+       limitation.
+     - ``r4_two_records`` with the far model reordering writes, message Murphi model
+   * - R5
+     - ``S`` is evicted by a miss and its record waits in the chain. A flush over the
+       range of ``S`` then finds nothing resident and clears busy while a dirty line of
+       ``S`` is still only in the row.
+     - Data loss after software trusts the flush
+     - Busy clears only when every victim group decided before the last step of the walk
+       has its far B responses.
+     - ``r5_flush_busy``
+   * - R6
+     - The far read of line 7 of a 16-line super-block fails and the line is dropped.
+       Lines 8 to 15 then map one slot lower and return wrong data with OKAY, and the old
+       top slot, still dirty, becomes a hole that the next placement overwrites.
+     - Wrong data and data loss
+     - A far read error evicts the whole super-block with an ordered repair step and
+       answers SLVERR to the requests on the failed line. This is not built yet. The
+       rules are in Porgy-LLC Slice Interface, section Errors.
+     - None yet
+   * - R7
+     - With 0.9 dirty lines per cycle held for a 41-cycle near read and a 150-cycle far
+       write, the write-back buffer needs about 172 entries. The planned 32 entries carry
+       0.17 lines per cycle.
+     - Far read target missed on dirty streams
+     - The write-back buffer has 192 entries.
+     - ``miss_stream`` with dirty victims, figure reported
+   * - R8
+     - Reads served through the near port after their fill live about 240 cycles. At one
+       super-block miss per 17.8 cycles that needs about 207 response buffer entries
+       against the planned 128.
+     - Far read target missed
+     - The response buffer has 256 entries. Every read, including the reads of pending
+       lines, is answered through its reserved entry after the fill.
+     - ``miss_stream`` with footprint reads, figure reported
+   * - R9
+     - The hit latency split had no slack and counted the registered read of the
+       response buffer as free, which gives 49 to 50 cycles against 48.
+     - Hit latency target missed
+     - The cycle budget is fixed in Porgy-LLC Slice Design, section Budgets. A near R beat that heads its
+       ID goes straight to the R output register, which gives near latency + 7.
+     - ``hit_stream``, on an idle slice and under full hit load
+   * - R10
+     - The rule for a reachable hole-slot figure was wrong both ways. Equal 30-line
+       footprints leave 6% holes at 8 tags, equal 52-line footprints leave 19%, and a
+       mix of 20, 40 and 60 lines gave 10.6% on the placement rule.
+     - Target unreachable or met trivially
+     - The workload classes are to be fixed in the specification after the reference
+       model shows the target is reachable with them.
+     - Holes target test, with the figure of the reference model beside the slice
+   * - R11
+     - Because near AXI does not order a read against a write, a read hit right after a
+       write to the same line waits about 40 cycles for the near B of the write.
+     - Hit latency beyond the target for that access
+     - Not changed. Forwarding strobed bytes from the write-data buffer would add a merge
+       path and a third reader of that buffer. The latency target is defined for hits
+       with no write in flight to the line, and these waits are counted in
+       ``RAW_WAITS``.
+     - ``r11_raw``, which checks the wait, the data and the counter
+   * - S1
+     - A write W1 to a line of neighbor ``N`` is held while ``N`` is relocated. The move
+       reports the line in place while a younger request to it is in stage 4, which then
+       sees a plain hit and reaches the near scheduler before W1. A younger read returns
+       the data from before W1, or a younger write is overwritten by W1.
+     - Stale data or lost write
+     - A CAM entry lives until its MSHR retires, and an MSHR retires only once none of
+       its requests is left in the hold queue. The younger request still finds the line
+       pending, is held behind W1 and is released after it in age order.
+     - ``c1_overtake``
+   * - S2
+     - A master holds RREADY low after 16 read misses, and each demanded line pins its
+       far read buffer entry and MSHR until the R transfer. A 17th miss stalls the tag
+       pipeline and both memory ports go idle. If MSHRs are freed earlier, the pins
+       accumulate and block every far read instead.
+     - Deadlock, memory ports stalled by upstream backpressure
+     - All read data goes through the response buffer entry reserved at acceptance. No
+       far read buffer entry or MSHR waits for RREADY.
+     - ``c2_rready_low``
+   * - S3
+     - A fill P is in flight in a set, and a flush evicts ``A`` whose line a0 is dirty.
+       A read of a0 allocates MSHR O, whose far read waits for the read-out of a0.
+       Younger misses in the set with 64-line footprints take all 160 far read buffer
+       entries and can only drain after O. O then finds no free entry.
+     - Deadlock
+     - Far read buffer entries are reserved in MSHR allocation order. An MSHR reserves
+       only after every older MSHR has reserved all its far reads. O is therefore served
+       before the younger misses.
+     - ``c3_frb_deadlock``
+   * - S4
+     - A stream that reads its footprint lines spends 16 pipeline cycles per super-block
+       miss. With the 8-cycle decision stall that is 24 cycles per 16 far reads, or 67%
+       busy against the 90% target, which leaves only 1.8 stall cycles per miss.
+     - Far read target missed
+     - Still open. The pipeline stalls as a whole for every structural decision. It is
+       listed as a known issue.
+     - ``miss_stream``
+   * - S5
+     - Sixteen read misses hold every MSHR and every far read fails. A 17th miss waits in
+       the pipeline for an MSHR, and the repair steps queue behind it. Keeping the MSHRs
+       hangs the slice, and freeing them at the error lets a read decided before the
+       repair return old slot contents with OKAY.
+     - Hang, or wrong data with OKAY
+     - Error handling is not built yet. The specification requires the MSHR to be kept
+       until its repair is decided, SLVERR for requests to the failed line, repairs that
+       pass a request stalled for a resource and a victim record reserved per MSHR.
+     - None yet
+   * - S6
+     - A full write to a line that a super-block miss is still fetching is answered OKAY
+       at once. The far read of that line then fails, and the repair writes back only
+       the other dirty lines and drops the acknowledged write.
+     - Loss of an acknowledged write
+     - Error handling is not built yet. The specification requires a full write to a
+       pending line to replace the failed fill data, to be written to its slot in order
+       and to be written back by the repair.
+     - None yet
+
+Known issues
+============
+
+The following cases stay open in the current design:
+
+* The whole pipeline stalls for every structural decision, which caps the far read
+  channel below its target (S4).
+* Far reads are not forwarded from the write-back buffer. A read of a line that is being
+  written back waits for the far B (R4).
+* The repair step and the other error rules are not built (R6, S5, S6).
