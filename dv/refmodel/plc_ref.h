@@ -16,7 +16,9 @@ void plc_ref_init(int sets, int tags, int sb_lines, int slice_id);
 // Slice reset: clear tags, predictor, configuration and far memory to their reset state.
 void plc_ref_reset(void);
 
-// Far memory content at reset of the 64-byte line at line_addr (address >> 6).
+// Far memory content at reset of the 64-byte line at line_addr (address >> 6). Word i
+// (data bits 32i+31:32i) is A * 0x9E3779B1 + H * 0x85EBCA77 + (i + 1) * 0x01000193 modulo
+// 2^32, where A is line_addr[31:0] and H is line_addr[63:32].
 void plc_ref_far_pattern(int64_t line_addr, svBitVecVal *data);
 
 // Visible entries, called in acceptance order.
@@ -32,6 +34,8 @@ void plc_ref_maint(int set, int flush, int64_t lo, int64_t hi);
 // Decision events (structural decisions and maintenance steps) in order, laid out as
 // plc_pkg::trace_t without its order field. Returns 0 when none is pending.
 int plc_ref_event_pop(svBitVecVal *trace);
+// Width in bits of a popped decision event ($bits(plc_pkg::trace_t) - 32).
+int plc_ref_trace_width(void);
 
 // Expected far writes (write-backs) in order of decision. Returns 0 when none is pending.
 int plc_ref_writeback_pop(int64_t *line_addr, svBitVecVal *data);

@@ -64,6 +64,16 @@ run_ref() {
       dv/refmodel/test_ref.c dv/refmodel/plc_ref.c -lm > "$logs/build_ref.log" 2>&1; then
     "$build/ref/test_ref" > "$logs/refmodel.log" 2>&1
     record refmodel $? "$logs/refmodel.log"
+    echo "build: holes"
+    if cc -O2 -std=c11 -Idv/refmodel -I"$inc" -o "$build/ref/holes" \
+        dv/refmodel/holes.c dv/refmodel/plc_ref.c -lm > "$logs/build_holes.log" 2>&1; then
+      "$build/ref/holes" > "$logs/holes.log" 2>&1
+      record holes $? "$logs/holes.log"
+    else
+      echo "FAIL  build_holes (see $logs/build_holes.log)"
+      failed=$((failed + 1))
+      failures+=("build_holes")
+    fi
   else
     echo "FAIL  build_refmodel (see $logs/build_ref.log)"
     failed=$((failed + 1))
