@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/pkg/plc_pkg.sv
+-f rtl/ram/ram.f
+-f rtl/predictor/predictor.f
+dv/unit/predictor/tb.sv

@@ -1,0 +1,1 @@
+rtl/predictor/plc_predictor.sv

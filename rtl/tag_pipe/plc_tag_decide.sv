@@ -1,0 +1,500 @@
+// Structural decisions
+
+`include "plc_assert.svh"
+
+module plc_tag_decide
+  import plc_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic          [SLICE_W-1:0] slice_id_i,
+    input  logic          [ ADDR_W-1:0] maint_lo_i,
+    input  logic          [ ADDR_W-1:0] maint_hi_i,
+    input  cfg_t                        cfg_i,
+    // request waiting in S3
+    input  logic                        start_i,
+    input  pipe_req_t                   req_i,
+    input  tag_set_t                    set_i,
+    input  logic                        resident_i,
+    input  logic          [  WAY_W-1:0] way_i,
+    input  logic                        updates_idle_i,
+    // predictor lookup
+    output logic                        pred_lookup_valid_o,
+    output pred_key_t                   pred_lookup_key_o,
+    input  logic                        pred_lookup_ready_i,
+    input  logic                        pred_result_valid_i,
+    input  pred_result_t                pred_result_i,
+    // victim selector
+    output logic                        vsel_valid_o,
+    output vsel_req_t                   vsel_req_o,
+    input  logic                        vsel_valid_i,
+    input  vsel_result_t                vsel_result_i,
+    output logic                        bm_valid_o,
+    output bm_req_t                     bm_req_o,
+    input  logic                        bm_valid_i,
+    input  bm_result_t                  bm_result_i,
+    // finished layout, handed by S3
+    output logic                        done_o,
+    input  logic                        finish_i,
+    output tag_set_t                    set_o,
+    output logic                        mshr_needed_o,
+    output mshr_alloc_t                 mshr_o,
+    output logic                        group_needed_o,
+    output victim_group_t               group_o,
+    output logic                        hold_needed_o,
+    output hold_req_t                   hold_o,
+    output trace_t                      trace_o,
+    output pipe_events_t                events_o,
+    output logic          [     TAGS:0] batch_valid_o,
+    output pred_update_t  [     TAGS:0] batch_o
+);
+
+  typedef enum logic [2:0] {
+    IDLE,
+    LOOKUP,
+    PREDICT,
+    SELECT,
+    BUILD,
+    DONE
+  } state_e;
+
+  typedef logic [TAGS-1:0][COUNT_W-1:0] size_vec_t;
+
+  typedef line_state_e [SB_LINES-1:0] state_vec_t;
+
+  // Line vector helpers
+  function automatic line_vec_t present_of(input state_vec_t state);
+    line_vec_t vec;
+    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j] != LS_ABSENT;
+    return vec;
+  endfunction
+
+  function automatic line_vec_t used_of(input state_vec_t state);
+    line_vec_t vec;
+    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j][1];
+    return vec;
+  endfunction
+
+  function automatic line_vec_t dirty_of(input state_vec_t state);
+    line_vec_t vec;
+    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j] == LS_DIRTY;
+    return vec;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_of(input line_vec_t vec);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int j = 0; j < SB_LINES; j++) count = count + COUNT_W'(vec[j]);
+    return count;
+  endfunction
+
+  function automatic logic [1:0] level_for(input logic [COUNT_W-1:0] used_count,
+                                           input logic [2:0][7:0] thresh);
+    logic [1:0] level;
+    level = '0;
+    for (int k = 0; k < 3; k++) begin
+      if (thresh[k] != '0 && 8'(used_count) >= thresh[k]) level = 2'(k + 1);
+    end
+    return level;
+  endfunction
+
+  state_e state_q, state_d;
+
+  // Captured request and set
+  // Marker and debug payload fields are never decided here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pipe_req_t req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tag_set_t set_q;
+  logic [WAY_W-1:0] way_q;
+  logic [1:0] kind_q;  // 0 super-block miss, 1 block miss, 2 maintenance
+  size_vec_t size_q;
+  logic [TAGS-1:0][TAGS-1:0] before_q;
+  logic [TAGS-1:0] in_range_q;
+  line_vec_t footprint_q;
+  logic pred_hit_q;
+
+  // Decided layout
+  tag_set_t set_out_q;
+  logic mshr_needed_q;
+  mshr_alloc_t mshr_q;
+  logic group_needed_q;
+  victim_group_t group_q;
+  logic hold_needed_q;
+  hold_req_t hold_q;
+  trace_t trace_q;
+  pipe_events_t events_q;
+  logic [TAGS:0] batch_valid_q;
+  pred_update_t [TAGS:0] batch_q;
+
+  // Preparation from the S3 set
+  size_vec_t size_now;
+  logic [TAGS-1:0][TAGS-1:0] before_now;
+  logic [TAGS-1:0] in_range_now;
+  logic [1:0] kind_now;
+
+  always_comb begin
+    for (int i = 0; i < TAGS; i++) begin
+      logic [ADDR_W-1:0] base;
+      size_now[i] = count_of(present_of(set_i.way[i].state));
+      for (int j = 0; j < TAGS; j++) begin
+        before_now[i][j] = set_i.way[j].start < set_i.way[i].start;
+      end
+      base = {set_i.way[i].tag, req_i.set, slice_id_i, LINE_W'(0), OFFSET_W'(0)};
+      in_range_now[i] = set_i.way[i].valid && base >= maint_lo_i && base <= maint_hi_i;
+    end
+    if (req_i.kind == REQ_MAINT) kind_now = 2'd2;
+    else if (resident_i) kind_now = 2'd1;
+    else kind_now = 2'd0;
+  end
+
+  // Requests to the predictor and the selector
+  line_vec_t footprint_now;
+
+  always_comb begin
+    footprint_now = pred_result_i.hit ? pred_result_i.footprint : cfg_i.default_fp;
+    footprint_now[req_q.line] = 1'b1;
+
+    pred_lookup_valid_o = updates_idle_i && ((state_q == IDLE && start_i &&
+                                              kind_now == 2'd0) || state_q == LOOKUP);
+    pred_lookup_key_o = (state_q == IDLE) ? pred_key(req_i.hint, req_i.line) :
+        pred_key(req_q.hint, req_q.line);
+
+    vsel_valid_o = state_q == PREDICT && pred_result_valid_i;
+    vsel_req_o.policy = cfg_i.policy;
+    vsel_req_o.need = (SLOT_W + 1)'(count_of(footprint_now));
+    for (int i = 0; i < TAGS; i++) begin
+      vsel_req_o.valid[i] = set_q.way[i].valid;
+      vsel_req_o.start[i] = set_q.way[i].start;
+      vsel_req_o.size[i]  = (SLOT_W + 1)'(size_q[i]);
+      vsel_req_o.rank[i]  = set_q.rank[i];
+    end
+
+    bm_valid_o   = state_q == IDLE && start_i && kind_now == 2'd1;
+    bm_req_o.way = way_i;
+    for (int i = 0; i < TAGS; i++) begin
+      bm_req_o.valid[i] = set_i.way[i].valid;
+      bm_req_o.start[i] = set_i.way[i].start;
+      bm_req_o.size[i]  = (SLOT_W + 1)'(size_now[i]);
+    end
+  end
+
+  // Sequence
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      IDLE: begin
+        if (start_i) begin
+          if (kind_now == 2'd2) state_d = BUILD;
+          else if (kind_now == 2'd1) state_d = SELECT;
+          else if (pred_lookup_valid_o && pred_lookup_ready_i) state_d = PREDICT;
+          else state_d = LOOKUP;
+        end
+      end
+      LOOKUP: if (pred_lookup_valid_o && pred_lookup_ready_i) state_d = PREDICT;
+      PREDICT: if (pred_result_valid_i) state_d = SELECT;
+      SELECT:
+      if ((kind_q == 2'd0 && vsel_valid_i) || (kind_q == 2'd1 && bm_valid_i)) state_d = DONE;
+      BUILD: state_d = DONE;
+      DONE: if (finish_i) state_d = IDLE;
+      default: state_d = IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) state_q <= IDLE;
+    else state_q <= state_d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == IDLE && start_i) begin
+      req_q      <= req_i;
+      set_q      <= set_i;
+      way_q      <= way_i;
+      kind_q     <= kind_now;
+      size_q     <= size_now;
+      before_q   <= before_now;
+      in_range_q <= in_range_now;
+    end
+    if (state_q == PREDICT && pred_result_valid_i) begin
+      footprint_q <= footprint_now;
+      pred_hit_q  <= pred_result_i.hit;
+    end
+  end
+
+  // New layout
+  logic layout_en;
+  tag_set_t set_new;
+  logic [TAGS-1:0] evict;
+  logic [TAGS-1:0] victim_dirty;
+  logic [WAY_W-1:0] owner;
+  logic [SLOT_W-1:0] owner_start;
+  line_vec_t owner_present_old;
+  line_vec_t owner_present_new;
+  line_vec_t fetch;
+  logic [COUNT_W-1:0] owner_used;
+  logic [1:0] owner_level;
+  logic [TAGS-1:0][WAY_W-1:0] order_pos;
+  logic [TAGS-1:0] listed;
+  logic [TAGS-1:0][TAG_W-1:0] listed_tag;
+  logic [TAGS-1:0][SLOT_W-1:0] listed_start;
+  pred_update_t [TAGS-1:0] listed_update;
+  logic [10:0] used_sum;
+  logic [10:0] unused_sum;
+  logic [SLOT_W+1:0] freed_sum;
+  line_state_e demand_state;
+  line_vec_t below_line;
+  mshr_alloc_t mshr_new;
+  victim_group_t group_new;
+  hold_req_t hold_new;
+  trace_t trace_new;
+  pipe_events_t events_new;
+  logic [TAGS:0] batch_valid_new;
+  pred_update_t [TAGS:0] batch_new;
+  logic group_needed_new;
+
+  assign layout_en = (state_q == SELECT && ((kind_q == 2'd0 && vsel_valid_i) ||
+                                            (kind_q == 2'd1 && bm_valid_i))) || state_q == BUILD;
+
+  always_comb begin
+    set_new = set_q;
+    demand_state = (req_q.kind == REQ_WRITE) ? LS_DIRTY : LS_CLEAN;
+    below_line = line_vec_t'((SB_LINES'(1) << req_q.line) - SB_LINES'(1));
+
+    // Pick victims and the owner of the demanded line
+    evict = '0;
+    owner = way_q;
+    unique case (kind_q)
+      2'd0: begin
+        evict = vsel_result_i.evict;
+        owner = vsel_result_i.way;
+      end
+      2'd1: begin
+        if (bm_result_i.bm_case == BM_EVICT) evict[bm_result_i.neighbor] = 1'b1;
+      end
+      default: evict = in_range_q;
+    endcase
+
+    // Compact ranks around the victims
+    for (int i = 0; i < TAGS; i++) begin
+      logic [RANK_W:0] rank;
+      rank = {1'b0, set_q.rank[i]};
+      for (int j = 0; j < TAGS; j++) begin
+        if (evict[j] && set_q.rank[j] < set_q.rank[i]) rank = rank - 1'b1;
+      end
+      if (kind_q == 2'd0) rank = rank + 1'b1;
+      if (kind_q == 2'd1 && set_q.rank[i] < set_q.rank[way_q]) rank = rank + 1'b1;
+      set_new.rank[i] = RANK_W'(rank);
+      victim_dirty[i] = |dirty_of(set_q.way[i].state);
+      if (evict[i]) begin
+        set_new.way[i]  = '0;
+        set_new.rank[i] = '0;
+      end
+    end
+
+    // Place the demanded line
+    owner_present_old = present_of(set_q.way[way_q].state);
+    owner_start = set_q.way[way_q].start;
+    if (kind_q == 2'd0) begin
+      owner_present_old = footprint_q;
+      owner_start = vsel_result_i.place;
+      set_new.way[owner].valid = 1'b1;
+      set_new.way[owner].tag = req_q.tag;
+      set_new.way[owner].start = vsel_result_i.place;
+      set_new.way[owner].level = '0;
+      set_new.way[owner].key = pred_key(req_q.hint, req_q.line);
+      for (int j = 0; j < SB_LINES; j++) begin
+        set_new.way[owner].state[j] = footprint_q[j] ? LS_FETCHED : LS_ABSENT;
+      end
+    end
+    if (kind_q != 2'd2) begin
+      set_new.way[owner].state[req_q.line] = demand_state;
+      set_new.rank[owner] = '0;
+    end
+    if (kind_q == 2'd1 && bm_result_i.bm_case == BM_RELOCATE) begin
+      set_new.way[bm_result_i.neighbor].start = bm_result_i.new_start;
+    end
+
+    // Check the early update
+    owner_present_new = present_of(set_new.way[owner].state);
+    owner_used = count_of(used_of(set_new.way[owner].state));
+    owner_level = level_for(owner_used, cfg_i.thresh);
+    if (kind_q != 2'd2 && owner_level > set_new.way[owner].level) begin
+      set_new.way[owner].level = owner_level;
+    end
+
+    // List victims by start
+    listed = '0;
+    listed_tag = '0;
+    listed_start = '0;
+    listed_update = '0;
+    used_sum = '0;
+    unused_sum = '0;
+    freed_sum = '0;
+    for (int i = 0; i < TAGS; i++) begin
+      order_pos[i] = '0;
+      for (int j = 0; j < TAGS; j++) begin
+        if (evict[j] && before_q[i][j]) order_pos[i] = order_pos[i] + 1'b1;
+      end
+    end
+    for (int i = 0; i < TAGS; i++) begin
+      if (evict[i]) begin
+        listed[order_pos[i]] = 1'b1;
+        listed_tag[order_pos[i]] = set_q.way[i].tag;
+        listed_start[order_pos[i]] = set_q.way[i].start;
+        listed_update[order_pos[i]].key = set_q.way[i].key;
+        listed_update[order_pos[i]].used = used_of(set_q.way[i].state);
+        used_sum = used_sum + 11'(count_of(used_of(set_q.way[i].state)));
+        unused_sum = unused_sum + 11'(size_q[i]) - 11'(count_of(used_of(set_q.way[i].state)));
+        freed_sum = freed_sum + (SLOT_W + 2)'(size_q[i]);
+      end
+    end
+
+    // Fetch and hand-off records
+    fetch = '0;
+    if (kind_q == 2'd0) fetch = footprint_q;
+    else if (kind_q == 2'd1) fetch[req_q.line] = 1'b1;
+    if (req_q.kind == REQ_WRITE && req_q.full) fetch[req_q.line] = 1'b0;
+
+    mshr_new = '0;
+    mshr_new.set = req_q.set;
+    mshr_new.tag = req_q.tag;
+    mshr_new.start = owner_start;
+    mshr_new.present = owner_present_new;
+    mshr_new.fetch = fetch;
+    mshr_new.line = req_q.line;
+    if (kind_q == 2'd0) begin
+      mshr_new.kind = OP_FILL;
+    end else begin
+      unique case (bm_result_i.bm_case)
+        BM_RELOCATE: mshr_new.kind = OP_RELOCATE;
+        BM_EVICT: mshr_new.kind = OP_EVICT_NB;
+        default: mshr_new.kind = OP_GROW;
+      endcase
+      if (bm_result_i.bm_case != BM_GROW) begin
+        mshr_new.nb_tag = set_q.way[bm_result_i.neighbor].tag;
+        mshr_new.nb_old_start = set_q.way[bm_result_i.neighbor].start;
+        mshr_new.nb_present = present_of(set_q.way[bm_result_i.neighbor].state);
+      end
+      if (bm_result_i.bm_case == BM_RELOCATE) mshr_new.nb_new_start = bm_result_i.new_start;
+    end
+
+    group_new = '0;
+    group_new.set = req_q.set;
+    for (int i = 0; i < TAGS; i++) begin
+      group_new.victim[i].tag = set_q.way[i].tag;
+      group_new.victim[i].start = set_q.way[i].start;
+      group_new.victim[i].present = present_of(set_q.way[i].state);
+      group_new.victim[i].dirty = dirty_of(set_q.way[i].state);
+    end
+    unique case (kind_q)
+      2'd0: group_new.mask = evict & victim_dirty;
+      2'd1: group_new.mask = evict;
+      default: group_new.mask = req_q.maint_flush ? (evict & victim_dirty) : '0;
+    endcase
+    group_needed_new = |group_new.mask;
+
+    hold_new = '0;
+    hold_new.req.write = req_q.kind == REQ_WRITE;
+    hold_new.req.set = req_q.set;
+    hold_new.req.slot = owner_start + SLOT_W'(count_of(owner_present_old & below_line));
+    hold_new.req.buffer = (req_q.kind == REQ_WRITE) ? NBUF_WDB : NBUF_RBUF;
+    hold_new.req.index = (req_q.kind == REQ_WRITE) ? BUF_IDX_W'(req_q.wdb) : BUF_IDX_W'(req_q.rbuf);
+    hold_new.sb = {req_q.tag, req_q.set};
+    hold_new.line = req_q.line;
+
+    // Trace and counters
+    trace_new = '0;
+    trace_new.set = req_q.set;
+    trace_new.evict_mask = listed;
+    trace_new.evict_tag = listed_tag;
+    trace_new.evict_start = listed_start;
+    if (kind_q != 2'd2) begin
+      trace_new.tag   = req_q.tag;
+      trace_new.start = owner_start;
+    end
+    events_new = '0;
+    events_new.lines_used = used_sum;
+    events_new.lines_unused = unused_sum;
+    events_new.hole_delta = (SLOT_W + 6)'(freed_sum);
+    unique case (kind_q)
+      2'd0: begin
+        trace_new.kind = TRACE_SB_MISS;
+        events_new.sb_miss = 1'b1;
+        events_new.pred_hit = pred_hit_q;
+        events_new.pred_miss = !pred_hit_q;
+        events_new.hole_delta = events_new.hole_delta - (SLOT_W + 6)'(count_of(footprint_q));
+      end
+      2'd1: begin
+        unique case (bm_result_i.bm_case)
+          BM_RELOCATE: begin
+            trace_new.kind = TRACE_BM_RELOCATE;
+            trace_new.reloc_start = bm_result_i.new_start;
+            events_new.bm_relocate = 1'b1;
+          end
+          BM_EVICT: begin
+            trace_new.kind = TRACE_BM_EVICT;
+            events_new.bm_evict = 1'b1;
+          end
+          default: begin
+            trace_new.kind = TRACE_BM_GROW;
+            events_new.bm_grow = 1'b1;
+          end
+        endcase
+        events_new.hole_delta = events_new.hole_delta - 1'b1;
+      end
+      default: trace_new.kind = TRACE_MAINT;
+    endcase
+    events_new.lines_fetched = count_of(fetch);
+
+    // Predictor updates, victims first
+    batch_valid_new = '0;
+    batch_new = '0;
+    if (kind_q != 2'd2) begin
+      batch_valid_new[TAGS-1:0] = listed;
+      batch_new[TAGS-1:0] = listed_update;
+      if (kind_q == 2'd0) batch_valid_new[TAGS] = owner_level != '0;
+      else batch_valid_new[TAGS] = owner_level > set_q.way[owner].level;
+      batch_new[TAGS].key  = set_new.way[owner].key;
+      batch_new[TAGS].used = used_of(set_new.way[owner].state);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (layout_en) begin
+      set_out_q      <= set_new;
+      mshr_needed_q  <= kind_q != 2'd2;
+      mshr_q         <= mshr_new;
+      group_needed_q <= group_needed_new;
+      group_q        <= group_new;
+      hold_needed_q  <= kind_q != 2'd2;
+      hold_q         <= hold_new;
+      trace_q        <= trace_new;
+      events_q       <= events_new;
+      batch_valid_q  <= batch_valid_new;
+      batch_q        <= batch_new;
+    end
+  end
+
+  assign done_o         = state_q == DONE;
+  assign set_o          = set_out_q;
+  assign mshr_needed_o  = mshr_needed_q;
+  assign mshr_o         = mshr_q;
+  assign group_needed_o = group_needed_q;
+  assign group_o        = group_q;
+  assign hold_needed_o  = hold_needed_q;
+  assign hold_o         = hold_q;
+  assign trace_o        = trace_q;
+  assign events_o       = events_q;
+  assign batch_valid_o  = batch_valid_q;
+  assign batch_o        = batch_q;
+
+  `PLC_ASSERT(a_finish_when_done, finish_i |-> state_q == DONE)
+  `PLC_ASSERT(a_no_stray_vsel, vsel_valid_i |-> state_q == SELECT && kind_q == 2'd0)
+  `PLC_ASSERT(a_no_stray_bm, bm_valid_i |-> state_q == SELECT && kind_q == 2'd1)
+  `PLC_ASSERT(a_no_stray_pred, pred_result_valid_i |-> state_q == PREDICT)
+  `PLC_ASSERT(a_evict_valid, layout_en |-> (evict & ~vsel_req_o.valid) == '0)
+  `PLC_ASSERT(a_new_way_free,
+              layout_en && kind_q == 2'd0 |-> !set_q.way[owner].valid || evict[owner])
+
+endmodule

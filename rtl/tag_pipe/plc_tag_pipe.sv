@@ -1,0 +1,540 @@
+// Tag pipeline
+
+`include "plc_assert.svh"
+
+module plc_tag_pipe
+  import plc_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic          [SLICE_W-1:0] slice_id_i,
+    output logic                        init_done_o,
+    input  logic                        pipe_valid_i,
+    input  pipe_req_t                   pipe_req_i,
+    output logic                        pipe_ready_o,
+    input  logic          [ ADDR_W-1:0] maint_lo_i,
+    input  logic          [ ADDR_W-1:0] maint_hi_i,
+    // hits to the near scheduler
+    output logic                        near_valid_o,
+    output near_req_t                   near_req_o,
+    input  logic                        near_ready_i,
+    // held requests
+    output logic                        hold_valid_o,
+    output hold_req_t                   hold_req_o,
+    input  logic                        hold_ready_i,
+    // hazard CAM
+    output logic                        cam_query_valid_o,
+    output cam_query_t                  cam_query_o,
+    input  cam_result_t                 cam_result_i,
+    // structural decision
+    output logic                        mshr_valid_o,
+    output mshr_alloc_t                 mshr_alloc_o,
+    input  logic                        mshr_ready_i,
+    input  logic          [ MSHR_W-1:0] mshr_alloc_idx_i,
+    output logic                        group_valid_o,
+    output victim_group_t               group_o,
+    input  logic                        group_ready_i,
+    // predictor
+    output logic                        pred_lookup_valid_o,
+    output pred_key_t                   pred_lookup_key_o,
+    input  logic                        pred_lookup_ready_i,
+    input  logic                        pred_result_valid_i,
+    input  pred_result_t                pred_result_i,
+    output logic                        pred_update_valid_o,
+    output pred_update_t                pred_update_o,
+    input  logic                        pred_update_ready_i,
+    // victim selector
+    output logic                        vsel_valid_o,
+    output vsel_req_t                   vsel_req_o,
+    input  logic                        vsel_valid_i,
+    input  vsel_result_t                vsel_result_i,
+    output logic                        bm_valid_o,
+    output bm_req_t                     bm_req_o,
+    input  logic                        bm_valid_i,
+    input  bm_result_t                  bm_result_i,
+    // CSR side
+    output pipe_events_t                events_o,
+    output logic                        trace_valid_o,
+    output trace_t                      trace_o,
+    output logic                        dbg_valid_o,
+    output dbg_data_t                   dbg_data_o,
+    output logic                        maint_last_o
+);
+
+  localparam int unsigned INDEX_W = $clog2(BANK_SETS);
+
+  // Line vector helpers
+  typedef line_state_e [SB_LINES-1:0] state_vec_t;
+
+  function automatic line_vec_t present_of(input state_vec_t state);
+    line_vec_t vec;
+    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j] != LS_ABSENT;
+    return vec;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] used_count(input state_vec_t state);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int j = 0; j < SB_LINES; j++) count = count + COUNT_W'(state[j][1]);
+    return count;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_of(input line_vec_t vec);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int j = 0; j < SB_LINES; j++) count = count + COUNT_W'(vec[j]);
+    return count;
+  endfunction
+
+  function automatic logic [1:0] level_for(input logic [COUNT_W-1:0] used,
+                                           input logic [2:0][7:0] thresh);
+    logic [1:0] level;
+    level = '0;
+    for (int k = 0; k < 3; k++) begin
+      if (thresh[k] != '0 && 8'(used) >= thresh[k]) level = 2'(k + 1);
+    end
+    return level;
+  endfunction
+
+  function automatic logic ranks_ok(input tag_set_t set);
+    logic [TAGS-1:0] seen;
+    logic [RANK_W:0] count;
+    seen  = '0;
+    count = '0;
+    for (int i = 0; i < TAGS; i++) count = count + set.way[i].valid;
+    for (int i = 0; i < TAGS; i++) begin
+      if (set.way[i].valid) begin
+        if ((RANK_W + 1)'(set.rank[i]) >= count || seen[set.rank[i]]) return 1'b0;
+        seen[set.rank[i]] = 1'b1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Reset walk and configuration
+  logic init_busy_q;
+  logic [INDEX_W-1:0] init_index_q;
+  cfg_t cfg_q;
+  logic [31:0] order_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q  <= 1'b1;
+      init_index_q <= '0;
+    end else if (init_busy_q) begin
+      init_index_q <= init_index_q + 1'b1;
+      if (init_index_q == INDEX_W'(BANK_SETS - 1)) init_busy_q <= 1'b0;
+    end
+  end
+
+  assign init_done_o = !init_busy_q;
+
+  // Stage registers
+  logic s2_valid_q;
+  logic s2_fresh_q;
+  pipe_req_t s2_req_q;
+  tag_set_t s2_data_q;
+
+  logic s3_valid_q;
+  pipe_req_t s3_req_q;
+  tag_set_t s3_set_q;
+  logic s3_hit_q;
+  logic s3_struct_q;
+  logic s3_resident_q;
+  logic [WAY_W-1:0] s3_way_q;
+
+  logic s4_valid_q;
+  logic s4_hold_q;
+  hold_req_t s4_req_q;
+
+  // Stage control
+  logic s1_read;
+  logic s1_fire;
+  logic s2_free;
+  logic s2_fire;
+  logic s3_fin;
+  logic s3_free;
+  logic s4_free;
+  logic s4_fire;
+  logic dec_base;
+  logic dec_done;
+  logic s3_writes;
+  tag_set_t s3_set_out;
+
+  // Banks
+  logic [BANKS-1:0] bank_rd_en;
+  logic [BANKS-1:0] bank_wr_en;
+  logic [BANKS-1:0] bank_fwd_hit;
+  logic [BANKS-1:0] bank_busy;
+  tag_set_t [BANKS-1:0] bank_rd_data;
+  tag_set_t [BANKS-1:0] bank_fwd_data;
+
+  assign s1_read = pipe_req_i.kind != REQ_MARKER && pipe_req_i.kind != REQ_ILLEGAL;
+  assign pipe_ready_o = !init_busy_q && s2_free &&
+      !(s1_read && bank_busy[pipe_req_i.set[BANK_W-1:0]]);
+  assign s1_fire = pipe_valid_i && pipe_ready_o;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    assign bank_rd_en[b] = s1_fire && s1_read && pipe_req_i.set[BANK_W-1:0] == BANK_W'(b);
+    assign bank_wr_en[b] = s3_fin && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b);
+
+    plc_tag_bank u_bank (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .init_en_i   (init_busy_q),
+        .init_index_i(init_index_q),
+        .rd_en_i     (bank_rd_en[b]),
+        .rd_index_i  (pipe_req_i.set[SET_W-1:BANK_W]),
+        .rd_data_o   (bank_rd_data[b]),
+        .wr_en_i     (bank_wr_en[b]),
+        .wr_index_i  (s3_req_q.set[SET_W-1:BANK_W]),
+        .wr_data_i   (s3_set_out),
+        .fwd_index_i (s2_req_q.set[SET_W-1:BANK_W]),
+        .fwd_hit_o   (bank_fwd_hit[b]),
+        .fwd_data_o  (bank_fwd_data[b]),
+        .busy_o      (bank_busy[b])
+    );
+  end
+
+  // S2 set with forwarding
+  logic s3_fwd;
+  tag_set_t s2_set;
+
+  assign s3_fwd = s3_valid_q && (s3_hit_q || (s3_struct_q && dec_done)) &&
+      s3_req_q.set == s2_req_q.set;
+
+  always_comb begin
+    s2_set = s2_fresh_q ? bank_rd_data[s2_req_q.set[BANK_W-1:0]] : s2_data_q;
+    if (s3_fwd) s2_set = s3_set_out;
+    else if (bank_fwd_hit[s2_req_q.set[BANK_W-1:0]])
+      s2_set = bank_fwd_data[s2_req_q.set[BANK_W-1:0]];
+  end
+
+  // S2 classification and hit update
+  logic [TAGS-1:0] s2_match;
+  logic [WAY_W-1:0] s2_way;
+  logic s2_resident;
+  logic s2_access;
+  logic s2_hit;
+  logic s2_struct;
+  line_state_e s2_state;
+  tag_set_t s2_set_new;
+
+  always_comb begin
+    s2_way = '0;
+    for (int i = 0; i < TAGS; i++) begin
+      s2_match[i] = s2_set.way[i].valid && s2_set.way[i].tag == s2_req_q.tag;
+      if (s2_match[i]) s2_way = WAY_W'(i);
+    end
+    s2_resident = |s2_match;
+    s2_state = s2_set.way[s2_way].state[s2_req_q.line];
+    s2_access = s2_req_q.kind == REQ_READ || s2_req_q.kind == REQ_WRITE;
+    s2_hit = s2_access && s2_resident && s2_state != LS_ABSENT;
+    s2_struct = (s2_access && !s2_hit) || s2_req_q.kind == REQ_MAINT;
+
+    s2_set_new = s2_set;
+    if (s2_hit) begin
+      for (int i = 0; i < TAGS; i++) begin
+        if (s2_set.rank[i] < s2_set.rank[s2_way]) s2_set_new.rank[i] = s2_set.rank[i] + 1'b1;
+      end
+      s2_set_new.rank[s2_way] = '0;
+      if (s2_req_q.kind == REQ_WRITE) s2_set_new.way[s2_way].state[s2_req_q.line] = LS_DIRTY;
+      else if (s2_state == LS_FETCHED) s2_set_new.way[s2_way].state[s2_req_q.line] = LS_CLEAN;
+    end
+  end
+
+  assign s2_free = !s2_valid_q || s2_fire;
+  assign s2_fire = s2_valid_q && s3_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_fresh_q <= 1'b0;
+    end else begin
+      if (s2_free) s2_valid_q <= s1_fire;
+      s2_fresh_q <= s1_fire && s1_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_fire) s2_req_q <= pipe_req_i;
+    s2_data_q <= s2_set;
+  end
+
+  // S3 early update and slot
+  line_vec_t below_line;
+  logic [1:0] s3_level;
+  logic s3_early;
+  logic [SLOT_W-1:0] s3_slot;
+  near_req_t s3_near;
+  tag_set_t s3_hit_out;
+
+  always_comb begin
+    below_line = line_vec_t'((SB_LINES'(1) << s3_req_q.line) - SB_LINES'(1));
+    s3_level   = level_for(used_count(s3_set_q.way[s3_way_q].state), cfg_q.thresh);
+    s3_early   = s3_hit_q && s3_level > s3_set_q.way[s3_way_q].level;
+    s3_hit_out = s3_set_q;
+    if (s3_early) s3_hit_out.way[s3_way_q].level = s3_level;
+
+    s3_slot = s3_set_q.way[s3_way_q].start +
+        SLOT_W'(count_of(present_of(s3_set_q.way[s3_way_q].state) & below_line));
+    s3_near.write = s3_req_q.kind == REQ_WRITE;
+    s3_near.set = s3_req_q.set;
+    s3_near.slot = s3_slot;
+    s3_near.buffer = (s3_req_q.kind == REQ_WRITE) ? NBUF_WDB : NBUF_RBUF;
+    s3_near.index = (s3_req_q.kind == REQ_WRITE) ? BUF_IDX_W'(s3_req_q.wdb) :
+        BUF_IDX_W'(s3_req_q.rbuf);
+  end
+
+  assign cam_query_valid_o = s3_valid_q && s3_hit_q;
+  assign cam_query_o.sb    = {s3_req_q.tag, s3_req_q.set};
+  assign cam_query_o.line  = s3_req_q.line;
+
+  // Structural decision unit
+  logic upd_space;
+  logic upd_idle;
+  logic dec_finish;
+  tag_set_t dec_set;
+  logic dec_mshr_needed;
+  logic dec_group_needed;
+  logic dec_hold_needed;
+  mshr_alloc_t dec_mshr;
+  victim_group_t dec_group;
+  hold_req_t dec_hold;
+  trace_t dec_trace;
+  pipe_events_t dec_events;
+  logic [TAGS:0] dec_batch_valid;
+  pred_update_t [TAGS:0] dec_batch;
+
+  plc_tag_decide u_decide (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .slice_id_i         (slice_id_i),
+      .maint_lo_i         (maint_lo_i),
+      .maint_hi_i         (maint_hi_i),
+      .cfg_i              (cfg_q),
+      .start_i            (s3_valid_q && s3_struct_q && !dec_done),
+      .req_i              (s3_req_q),
+      .set_i              (s3_set_q),
+      .resident_i         (s3_resident_q),
+      .way_i              (s3_way_q),
+      .updates_idle_i     (upd_idle),
+      .pred_lookup_valid_o(pred_lookup_valid_o),
+      .pred_lookup_key_o  (pred_lookup_key_o),
+      .pred_lookup_ready_i(pred_lookup_ready_i),
+      .pred_result_valid_i(pred_result_valid_i),
+      .pred_result_i      (pred_result_i),
+      .vsel_valid_o       (vsel_valid_o),
+      .vsel_req_o         (vsel_req_o),
+      .vsel_valid_i       (vsel_valid_i),
+      .vsel_result_i      (vsel_result_i),
+      .bm_valid_o         (bm_valid_o),
+      .bm_req_o           (bm_req_o),
+      .bm_valid_i         (bm_valid_i),
+      .bm_result_i        (bm_result_i),
+      .done_o             (dec_done),
+      .finish_i           (dec_finish),
+      .set_o              (dec_set),
+      .mshr_needed_o      (dec_mshr_needed),
+      .mshr_o             (dec_mshr),
+      .group_needed_o     (dec_group_needed),
+      .group_o            (dec_group),
+      .hold_needed_o      (dec_hold_needed),
+      .hold_o             (dec_hold),
+      .trace_o            (dec_trace),
+      .events_o           (dec_events),
+      .batch_valid_o      (dec_batch_valid),
+      .batch_o            (dec_batch)
+  );
+
+  // Hand-off of a decision
+  logic dec_mshr_ok;
+  logic dec_group_ok;
+  logic dec_hold_ok;
+
+  // The three hand-offs of a decision complete in one cycle, so each valid waits for the
+  // other two readies. None of those readies may depend on these valids.
+  assign dec_base = s3_valid_q && s3_struct_q && dec_done && !s4_valid_q && upd_space;
+  assign dec_mshr_ok = !dec_mshr_needed || mshr_ready_i;
+  assign dec_group_ok = !dec_group_needed || group_ready_i;
+  assign dec_hold_ok = !dec_hold_needed || hold_ready_i;
+  assign mshr_valid_o = dec_base && dec_mshr_needed && dec_group_ok && dec_hold_ok;
+  assign group_valid_o = dec_base && dec_group_needed && dec_mshr_ok && dec_hold_ok;
+  assign dec_finish = dec_base && dec_mshr_ok && dec_group_ok && dec_hold_ok;
+  assign mshr_alloc_o = dec_mshr;
+  assign group_o = dec_group;
+
+  // S3 completion
+  assign s3_writes = s3_hit_q || s3_struct_q;
+  assign s3_set_out = s3_struct_q ? dec_set : s3_hit_out;
+
+  always_comb begin
+    if (s3_hit_q) s3_fin = s3_valid_q && s4_free && upd_space;
+    else if (s3_struct_q) s3_fin = dec_finish;
+    else s3_fin = s3_valid_q;
+  end
+
+  assign s3_free = !s3_valid_q || s3_fin;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else if (s3_free) begin
+      s3_valid_q <= s2_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_fire) begin
+      s3_req_q      <= s2_req_q;
+      s3_set_q      <= s2_set_new;
+      s3_hit_q      <= s2_hit;
+      s3_struct_q   <= s2_struct;
+      s3_resident_q <= s2_resident;
+      s3_way_q      <= s2_way;
+    end
+  end
+
+  // Configuration markers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q.policy <= POLICY_LRU_EXPAND;
+      cfg_q.thresh <= 24'h302010;
+      cfg_q.default_fp <= line_vec_t'(64'hFFFF);
+      order_q <= '0;
+    end else if (s3_fin) begin
+      if (s3_req_q.kind == REQ_MARKER) begin
+        unique case (s3_req_q.marker)
+          MARK_POLICY: cfg_q.policy <= policy_e'(s3_req_q.data[1:0]);
+          MARK_THRESH: cfg_q.thresh <= s3_req_q.data[23:0];
+          MARK_FP_LO:  cfg_q.default_fp[31:0] <= s3_req_q.data;
+          default: begin
+            if (SB_LINES > 32) cfg_q.default_fp[SB_LINES-1:SB_LINES-32] <= s3_req_q.data;
+          end
+        endcase
+      end
+      if (s3_req_q.kind != REQ_MAINT) order_q <= order_q + 1'b1;
+    end
+  end
+
+  // S4 dispatch
+  always_comb begin
+    near_valid_o = s4_valid_q && !s4_hold_q;
+    near_req_o   = s4_req_q.req;
+    hold_valid_o = s4_valid_q && s4_hold_q;
+    hold_req_o   = s4_req_q;
+    if (!s4_valid_q) begin
+      hold_valid_o = dec_base && dec_hold_needed && dec_mshr_ok && dec_group_ok;
+      hold_req_o = dec_hold;
+      hold_req_o.mshr = mshr_alloc_idx_i;
+    end
+  end
+
+  assign s4_fire = s4_valid_q && (s4_hold_q ? hold_ready_i : near_ready_i);
+  assign s4_free = !s4_valid_q || s4_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+    end else if (s4_free) begin
+      s4_valid_q <= s3_fin && s3_hit_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s4_free && s3_fin && s3_hit_q) begin
+      s4_hold_q     <= cam_result_i.hit;
+      s4_req_q.req  <= s3_near;
+      s4_req_q.mshr <= cam_result_i.mshr;
+      s4_req_q.sb   <= {s3_req_q.tag, s3_req_q.set};
+      s4_req_q.line <= s3_req_q.line;
+    end
+  end
+
+  // Predictor updates
+  logic upd_push;
+  logic [TAGS:0] upd_push_valid;
+  pred_update_t [TAGS:0] upd_push_update;
+
+  always_comb begin
+    upd_push = s3_fin && (s3_hit_q || s3_struct_q);
+    upd_push_valid = dec_batch_valid;
+    upd_push_update = dec_batch;
+    if (!s3_struct_q) begin
+      upd_push_valid = '0;
+      upd_push_valid[TAGS] = s3_early;
+      upd_push_update[TAGS].key = s3_set_q.way[s3_way_q].key;
+      upd_push_update[TAGS].used = '0;
+      for (int j = 0; j < SB_LINES; j++) begin
+        upd_push_update[TAGS].used[j] = s3_set_q.way[s3_way_q].state[j][1];
+      end
+    end
+  end
+
+  plc_tag_updates u_updates (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (upd_push),
+      .push_valid_i  (upd_push_valid),
+      .push_update_i (upd_push_update),
+      .space_o       (upd_space),
+      .idle_o        (upd_idle),
+      .update_valid_o(pred_update_valid_o),
+      .update_o      (pred_update_o),
+      .update_ready_i(pred_update_ready_i)
+  );
+
+  // Counters, trace and debug
+  pipe_events_t events_q;
+  logic trace_valid_q;
+  trace_t trace_q;
+  logic dbg_valid_q;
+  dbg_data_t dbg_data_q;
+  logic maint_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q      <= '0;
+      trace_valid_q <= 1'b0;
+      dbg_valid_q   <= 1'b0;
+      maint_last_q  <= 1'b0;
+    end else begin
+      events_q      <= '0;
+      trace_valid_q <= s3_fin && s3_struct_q;
+      dbg_valid_q   <= s3_fin && s3_req_q.kind == REQ_DEBUG;
+      maint_last_q  <= s3_fin && s3_req_q.kind == REQ_MAINT && s3_req_q.maint_last;
+      if (s3_fin && s3_hit_q) events_q.hit <= 1'b1;
+      if (s3_fin && s3_struct_q) events_q <= dec_events;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_fin && s3_struct_q) begin
+      trace_q       <= dec_trace;
+      trace_q.order <= order_q;
+    end
+    if (s3_fin && s3_req_q.kind == REQ_DEBUG) begin
+      dbg_data_q.entry <= s3_set_q.way[s3_req_q.dbg_way];
+      dbg_data_q.rank  <= s3_set_q.rank[s3_req_q.dbg_way];
+    end
+  end
+
+  assign events_o      = events_q;
+  assign trace_valid_o = trace_valid_q;
+  assign trace_o       = trace_q;
+  assign dbg_valid_o   = dbg_valid_q;
+  assign dbg_data_o    = dbg_data_q;
+  assign maint_last_o  = maint_last_q;
+
+  `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> $stable(near_req_o))
+  `PLC_ASSERT(a_s4_hold_stable, s4_valid_q && s4_hold_q && !hold_ready_i |=> s4_valid_q && $stable
+                                (hold_req_o))
+  `PLC_ASSERT(a_one_class, s3_valid_q |-> !(s3_hit_q && s3_struct_q))
+  `PLC_ASSERT(a_ranks_unique, s3_fin && s3_writes |-> ranks_ok(s3_set_out))
+  `PLC_ASSERT(a_single_tag_match, s2_valid_q && s2_access |-> $onehot0(s2_match))
+  `PLC_ASSERT(a_no_accept_in_init, init_busy_q |-> !pipe_ready_o)
+  `PLC_ASSERT(a_hand_together, mshr_valid_o && mshr_ready_i |-> dec_finish)
+  `PLC_ASSERT(a_group_together, group_valid_o && group_ready_i |-> dec_finish)
+  `PLC_ASSERT(a_updates_ordered, pred_lookup_valid_o |-> upd_idle)
+
+endmodule

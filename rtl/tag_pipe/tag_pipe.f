@@ -1,0 +1,4 @@
+rtl/tag_pipe/plc_tag_bank.sv
+rtl/tag_pipe/plc_tag_updates.sv
+rtl/tag_pipe/plc_tag_decide.sv
+rtl/tag_pipe/plc_tag_pipe.sv
