@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/pkg/plc_pkg.sv
+-f rtl/ram/ram.f
+rtl/csr/plc_csr.sv
+dv/unit/csr/tb.sv

@@ -1,0 +1,1 @@
+rtl/csr/plc_csr.sv

@@ -1,0 +1,3 @@
+rtl/front_end/plc_resp_order.sv
+rtl/front_end/plc_front_end.sv
+rtl/front_end/plc_resp_sched.sv

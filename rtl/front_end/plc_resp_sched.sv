@@ -1,0 +1,371 @@
+// Upstream response scheduler
+
+`include "plc_assert.svh"
+
+module plc_resp_sched
+  import plc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic [ID_W-1:0] s_axi_bid_o,
+    output logic [     1:0] s_axi_bresp_o,
+    output logic            s_axi_bvalid_o,
+    input  logic            s_axi_bready_i,
+
+    output logic [  ID_W-1:0] s_axi_rid_o,
+    output logic [DATA_W-1:0] s_axi_rdata_o,
+    output logic [       1:0] s_axi_rresp_o,
+    output logic              s_axi_rlast_o,
+    output logic              s_axi_rvalid_o,
+    input  logic              s_axi_rready_i,
+
+    input  logic                  rd_alloc_valid_i,
+    input  logic [RBUF_IDX_W-1:0] rd_alloc_idx_i,
+    input  logic [      ID_W-1:0] rd_alloc_id_i,
+    input  logic                  rd_alloc_err_i,
+    input  logic [           7:0] rd_alloc_len_i,
+    output logic                  rd_free_valid_o,
+    output logic [RBUF_IDX_W-1:0] rd_free_idx_o,
+
+    input  logic                 wr_alloc_valid_i,
+    input  logic [WDB_IDX_W-1:0] wr_alloc_idx_i,
+    input  logic [     ID_W-1:0] wr_alloc_id_i,
+    input  logic                 wr_alloc_err_i,
+    input  logic                 wr_drained_i,
+    input  logic [WDB_IDX_W-1:0] wr_drained_idx_i,
+    output logic                 wr_free_valid_o,
+    output logic [WDB_IDX_W-1:0] wr_free_idx_o,
+
+    input logic                  rbuf_wr_en_i,
+    input logic [RBUF_IDX_W-1:0] rbuf_wr_idx_i,
+    input logic [    DATA_W-1:0] rbuf_wr_data_i,
+    input logic                  rbuf_wr_err_i,
+
+    input logic                 wr_ack_valid_i,
+    input logic [WDB_IDX_W-1:0] wr_ack_idx_i,
+    input logic                 wr_ack_err_i
+);
+
+  localparam int unsigned R_SLOTS = 3;
+  localparam int unsigned OCC_W = $clog2(R_SLOTS + 1);
+
+  typedef struct packed {
+    logic [RBUF_IDX_W-1:0] idx;
+    logic [ID_W-1:0]       id;
+    logic [DATA_W-1:0]     data;
+    logic [1:0]            resp;
+    logic                  last;
+  } r_beat_t;
+
+  // Read entry attributes
+  logic [RBUF_ENTRIES-1:0]      rd_illegal_q;
+  logic [RBUF_ENTRIES-1:0]      rd_error_q;
+  logic [RBUF_ENTRIES-1:0][7:0] rd_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_illegal_q <= '0;
+      rd_error_q <= '0;
+      rd_len_q <= '0;
+    end else begin
+      if (rd_alloc_valid_i) begin
+        rd_illegal_q[rd_alloc_idx_i] <= rd_alloc_err_i;
+        rd_error_q[rd_alloc_idx_i] <= rd_alloc_err_i;
+        rd_len_q[rd_alloc_idx_i] <= rd_alloc_len_i;
+      end
+      if (rbuf_wr_en_i) rd_error_q[rbuf_wr_idx_i] <= rbuf_wr_err_i;
+    end
+  end
+
+  // Read order
+  logic [RBUF_ENTRIES-1:0]           rd_set_ready;
+  logic                              rd_issue;
+  logic [  RBUF_IDX_W-1:0]           rd_issue_idx;
+  logic [RBUF_ENTRIES-1:0]           rd_head;
+  logic                              rd_pick_valid;
+  logic [  RBUF_IDX_W-1:0]           rd_pick_idx;
+  logic [RBUF_ENTRIES-1:0][ID_W-1:0] rd_entry_id;
+
+  always_comb begin
+    rd_set_ready = '0;
+    if (rbuf_wr_en_i) rd_set_ready[rbuf_wr_idx_i] = 1'b1;
+  end
+
+  plc_resp_order #(
+      .ENTRIES(RBUF_ENTRIES),
+      .IDX_W  (RBUF_IDX_W)
+  ) u_read_order (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(rd_alloc_valid_i),
+      .alloc_idx_i  (rd_alloc_idx_i),
+      .alloc_id_i   (rd_alloc_id_i),
+      .alloc_ready_i(rd_alloc_err_i),
+      .set_ready_i  (rd_set_ready),
+      .issue_valid_i(rd_issue),
+      .issue_idx_i  (rd_issue_idx),
+      .head_o       (rd_head),
+      .pick_valid_o (rd_pick_valid),
+      .pick_idx_o   (rd_pick_idx),
+      .entry_id_o   (rd_entry_id)
+  );
+
+  // Output queue state
+  r_beat_t [R_SLOTS-1:0] r_slot_q;
+  logic    [  OCC_W-1:0] r_occ_q;
+  logic                  r_pop;
+
+  assign r_pop = r_occ_q != '0 && s_axi_rready_i;
+
+  // Stage B register and illegal burst state
+  logic                  inflight_q;
+  logic [RBUF_IDX_W-1:0] inflight_idx_q;
+  logic [      ID_W-1:0] inflight_id_q;
+  logic [           1:0] inflight_resp_q;
+  logic                  inflight_last_q;
+  logic                  inflight_ram_q;
+  logic                  burst_q;
+  logic [           7:0] burst_left_q;
+  logic [RBUF_IDX_W-1:0] burst_idx_q;
+  logic [      ID_W-1:0] burst_id_q;
+
+  // Choose this cycle's beat source
+  logic                  credit;
+  logic                  bypass;
+  logic                  burst_beat;
+  logic                  pick;
+  logic                  pick_illegal;
+  logic [           7:0] pick_len;
+
+  assign credit = 32'(r_occ_q) + 32'(inflight_q) < R_SLOTS;
+  assign bypass = rbuf_wr_en_i && rd_head[rbuf_wr_idx_i] && !inflight_q && !burst_q &&
+                  !rd_pick_valid && r_occ_q < OCC_W'(R_SLOTS);
+  assign burst_beat = burst_q && credit;
+  assign pick = !bypass && !burst_q && rd_pick_valid && credit;
+  assign pick_illegal = rd_illegal_q[rd_pick_idx];
+  assign pick_len = rd_len_q[rd_pick_idx];
+
+  assign rd_issue = bypass || pick;
+  assign rd_issue_idx = bypass ? rbuf_wr_idx_i : rd_pick_idx;
+
+  // Response buffer
+  logic [DATA_W-1:0] rbuf_rd_data;
+
+  plc_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(RBUF_ENTRIES)
+  ) u_rbuf (
+      .clk_i    (clk_i),
+      .wr_en_i  (rbuf_wr_en_i),
+      .wr_addr_i(rbuf_wr_idx_i),
+      .wr_data_i(rbuf_wr_data_i),
+      .rd_en_i  (pick && !pick_illegal),
+      .rd_addr_i(rd_pick_idx),
+      .rd_data_o(rbuf_rd_data)
+  );
+
+  // Issue a beat into stage B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= 1'b0;
+      inflight_idx_q <= '0;
+      inflight_id_q <= '0;
+      inflight_resp_q <= RESP_OKAY;
+      inflight_last_q <= 1'b0;
+      inflight_ram_q <= 1'b0;
+      burst_q <= 1'b0;
+      burst_left_q <= '0;
+      burst_idx_q <= '0;
+      burst_id_q <= '0;
+    end else begin
+      inflight_q <= pick || burst_beat;
+      if (pick) begin
+        inflight_idx_q <= rd_pick_idx;
+        inflight_id_q <= rd_entry_id[rd_pick_idx];
+        inflight_resp_q <= rd_error_q[rd_pick_idx] ? RESP_SLVERR : RESP_OKAY;
+        inflight_last_q <= !pick_illegal || pick_len == 8'd0;
+        inflight_ram_q <= !pick_illegal;
+        burst_q <= pick_illegal && pick_len != 8'd0;
+        burst_left_q <= pick_len;
+        burst_idx_q <= rd_pick_idx;
+        burst_id_q <= rd_entry_id[rd_pick_idx];
+      end else if (burst_beat) begin
+        inflight_idx_q <= burst_idx_q;
+        inflight_id_q <= burst_id_q;
+        inflight_resp_q <= RESP_SLVERR;
+        inflight_last_q <= burst_left_q == 8'd1;
+        inflight_ram_q <= 1'b0;
+        burst_q <= burst_left_q != 8'd1;
+        burst_left_q <= burst_left_q - 8'd1;
+      end
+    end
+  end
+
+  // Shift the output queue and push the new beat
+  logic                  r_push;
+  r_beat_t               r_push_beat;
+  r_beat_t [R_SLOTS-1:0] r_slot_d;
+  logic    [  OCC_W-1:0] r_occ_d;
+
+  assign r_push = inflight_q || bypass;
+
+  always_comb begin
+    r_push_beat.idx  = inflight_idx_q;
+    r_push_beat.id   = inflight_id_q;
+    r_push_beat.data = inflight_ram_q ? rbuf_rd_data : '0;
+    r_push_beat.resp = inflight_resp_q;
+    r_push_beat.last = inflight_last_q;
+    if (bypass) begin
+      r_push_beat.idx  = rbuf_wr_idx_i;
+      r_push_beat.id   = rd_entry_id[rbuf_wr_idx_i];
+      r_push_beat.data = rbuf_wr_data_i;
+      r_push_beat.resp = rbuf_wr_err_i ? RESP_SLVERR : RESP_OKAY;
+      r_push_beat.last = 1'b1;
+    end
+  end
+
+  always_comb begin
+    r_slot_d = r_slot_q;
+    r_occ_d  = r_occ_q;
+    if (r_pop) begin
+      for (int i = 0; i < R_SLOTS - 1; i++) r_slot_d[i] = r_slot_q[i+1];
+      r_occ_d = r_occ_q - OCC_W'(1);
+    end
+    if (r_push) begin
+      r_slot_d[r_occ_d] = r_push_beat;
+      r_occ_d = r_occ_d + OCC_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) r_occ_q <= '0;
+    else r_occ_q <= r_occ_d;
+  end
+
+  // Beat payloads need no reset, only their count does
+  always_ff @(posedge clk_i) begin
+    r_slot_q <= r_slot_d;
+  end
+
+  assign s_axi_rvalid_o = r_occ_q != '0;
+  assign s_axi_rid_o = r_slot_q[0].id;
+  assign s_axi_rdata_o = r_slot_q[0].data;
+  assign s_axi_rresp_o = r_slot_q[0].resp;
+  assign s_axi_rlast_o = r_slot_q[0].last;
+
+  // Return the buffer entry after its last beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_free_valid_o <= 1'b0;
+      rd_free_idx_o   <= '0;
+    end else begin
+      rd_free_valid_o <= r_pop && r_slot_q[0].last;
+      rd_free_idx_o   <= r_slot_q[0].idx;
+    end
+  end
+
+  // Write completion events
+  logic                             wr_ready_at_alloc;
+  logic [WDB_ENTRIES-1:0]           wr_set_ready;
+  logic [WDB_ENTRIES-1:0]           wr_error_q;
+  logic                             b_load;
+  logic [WDB_ENTRIES-1:0]           wr_head;
+  logic                             wr_pick_valid;
+  logic [  WDB_IDX_W-1:0]           wr_pick_idx;
+  logic [WDB_ENTRIES-1:0][ID_W-1:0] wr_entry_id;
+
+  assign wr_ready_at_alloc = wr_alloc_valid_i && wr_alloc_err_i && wr_drained_i &&
+                             wr_drained_idx_i == wr_alloc_idx_i;
+
+  always_comb begin
+    wr_set_ready = '0;
+    if (wr_ack_valid_i) wr_set_ready[wr_ack_idx_i] = 1'b1;
+    if (wr_drained_i && !wr_ready_at_alloc) wr_set_ready[wr_drained_idx_i] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_error_q <= '0;
+    end else begin
+      if (wr_alloc_valid_i) wr_error_q[wr_alloc_idx_i] <= wr_alloc_err_i;
+      if (wr_ack_valid_i && wr_ack_err_i) wr_error_q[wr_ack_idx_i] <= 1'b1;
+    end
+  end
+
+  plc_resp_order #(
+      .ENTRIES(WDB_ENTRIES),
+      .IDX_W  (WDB_IDX_W)
+  ) u_write_order (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(wr_alloc_valid_i),
+      .alloc_idx_i  (wr_alloc_idx_i),
+      .alloc_id_i   (wr_alloc_id_i),
+      .alloc_ready_i(wr_ready_at_alloc),
+      .set_ready_i  (wr_set_ready),
+      .issue_valid_i(b_load),
+      .issue_idx_i  (wr_pick_idx),
+      .head_o       (wr_head),
+      .pick_valid_o (wr_pick_valid),
+      .pick_idx_o   (wr_pick_idx),
+      .entry_id_o   (wr_entry_id)
+  );
+
+  // B output register
+  logic                 b_valid_q;
+  logic [     ID_W-1:0] b_id_q;
+  logic [          1:0] b_resp_q;
+  logic [WDB_IDX_W-1:0] b_idx_q;
+  logic                 b_fire;
+
+  assign b_fire = b_valid_q && s_axi_bready_i;
+  assign b_load = wr_pick_valid && (!b_valid_q || s_axi_bready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_id_q <= '0;
+      b_resp_q <= RESP_OKAY;
+      b_idx_q <= '0;
+    end else if (b_load) begin
+      b_valid_q <= 1'b1;
+      b_id_q <= wr_entry_id[wr_pick_idx];
+      b_resp_q <= wr_error_q[wr_pick_idx] ? RESP_SLVERR : RESP_OKAY;
+      b_idx_q <= wr_pick_idx;
+    end else if (b_fire) begin
+      b_valid_q <= 1'b0;
+    end
+  end
+
+  assign s_axi_bvalid_o = b_valid_q;
+  assign s_axi_bid_o = b_id_q;
+  assign s_axi_bresp_o = b_resp_q;
+
+  // Return the write-data entry after its B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_free_valid_o <= 1'b0;
+      wr_free_idx_o   <= '0;
+    end else begin
+      wr_free_valid_o <= b_fire;
+      wr_free_idx_o   <= b_idx_q;
+    end
+  end
+
+  // Checks
+  `PLC_ASSERT(a_r_stable, s_axi_rvalid_o && !s_axi_rready_i |=> s_axi_rvalid_o && $stable
+                          ({s_axi_rid_o, s_axi_rdata_o, s_axi_rresp_o, s_axi_rlast_o}))
+  `PLC_ASSERT(a_b_stable, s_axi_bvalid_o && !s_axi_bready_i |=> s_axi_bvalid_o && $stable
+                          ({s_axi_bid_o, s_axi_bresp_o}))
+  `PLC_ASSERT(a_r_queue_bound, 32'(r_occ_q) <= R_SLOTS)
+  `PLC_ASSERT(a_r_queue_overflow, !(r_push && !r_pop && 32'(r_occ_q) == R_SLOTS))
+  `PLC_ASSERT(a_r_sources, !(inflight_q && bypass))
+  `PLC_ASSERT(a_rbuf_legal_only, rbuf_wr_en_i |-> !rd_illegal_q[rbuf_wr_idx_i])
+  `PLC_ASSERT(a_ack_legal_only, wr_ack_valid_i |-> !wr_error_q[wr_ack_idx_i])
+  `PLC_ASSERT(a_drain_illegal_only,
+              wr_drained_i && !wr_ready_at_alloc |-> wr_error_q[wr_drained_idx_i])
+  `PLC_ASSERT(a_rd_head_known, rd_pick_valid |-> rd_head[rd_pick_idx])
+  `PLC_ASSERT(a_wr_head_known, wr_pick_valid |-> wr_head[wr_pick_idx])
+
+endmodule
