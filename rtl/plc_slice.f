@@ -9,4 +9,5 @@ rtl/pkg/plc_pkg.sv
 -f rtl/miss_engine/miss_engine.f
 -f rtl/wb_engine/wb_engine.f
 -f rtl/sched/sched.f
+rtl/top/plc_reset_sync.sv
 rtl/top/plc_slice.sv

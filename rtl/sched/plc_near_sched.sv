@@ -1,0 +1,551 @@
+// Near port scheduler
+
+`include "plc_assert.svh"
+
+module plc_near_sched
+  import plc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Producers
+    input  logic      hit_valid_i,
+    input  near_req_t hit_req_i,
+    output logic      hit_ready_o,
+    input  logic      held_valid_i,
+    input  near_req_t held_req_i,
+    output logic      held_ready_o,
+    input  logic      mov_valid_i,
+    input  near_req_t mov_req_i,
+    output logic      mov_ready_o,
+    input  logic      wbr_valid_i,
+    input  near_req_t wbr_req_i,
+    output logic      wbr_ready_o,
+
+    // Near AXI master
+    output logic [      NEAR_ID_W-1:0] m_near_awid_o,
+    output logic [NEAR_AXI_ADDR_W-1:0] m_near_awaddr_o,
+    output logic [                7:0] m_near_awlen_o,
+    output logic [                2:0] m_near_awsize_o,
+    output logic [                1:0] m_near_awburst_o,
+    output logic                       m_near_awvalid_o,
+    input  logic                       m_near_awready_i,
+    output logic [         DATA_W-1:0] m_near_wdata_o,
+    output logic [         STRB_W-1:0] m_near_wstrb_o,
+    output logic                       m_near_wlast_o,
+    output logic                       m_near_wvalid_o,
+    input  logic                       m_near_wready_i,
+    // ID bits above the table index and RLAST are only checked by assertions
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [      NEAR_ID_W-1:0] m_near_bid_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [                1:0] m_near_bresp_i,
+    input  logic                       m_near_bvalid_i,
+    output logic                       m_near_bready_o,
+    output logic [      NEAR_ID_W-1:0] m_near_arid_o,
+    output logic [NEAR_AXI_ADDR_W-1:0] m_near_araddr_o,
+    output logic [                7:0] m_near_arlen_o,
+    output logic [                2:0] m_near_arsize_o,
+    output logic [                1:0] m_near_arburst_o,
+    output logic                       m_near_arvalid_o,
+    input  logic                       m_near_arready_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [      NEAR_ID_W-1:0] m_near_rid_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [         DATA_W-1:0] m_near_rdata_i,
+    input  logic [                1:0] m_near_rresp_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                       m_near_rlast_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                       m_near_rvalid_i,
+    output logic                       m_near_rready_o,
+
+    // Write data sources
+    output logic                  wdb_rd_en_o,
+    output logic [ WDB_IDX_W-1:0] wdb_rd_idx_o,
+    input  logic [    DATA_W-1:0] wdb_rd_data_i,
+    input  logic [    STRB_W-1:0] wdb_rd_strb_i,
+    output logic                  frb_rd_en_o,
+    output logic [ FRB_IDX_W-1:0] frb_rd_idx_o,
+    input  logic [    DATA_W-1:0] frb_rd_data_i,
+    output logic                  move_rd_en_o,
+    output logic [MOVE_IDX_W-1:0] move_rd_idx_o,
+    input  logic [    DATA_W-1:0] move_rd_data_i,
+
+    // Read data destinations
+    output logic                  rbuf_wr_en_o,
+    output logic [RBUF_IDX_W-1:0] rbuf_wr_idx_o,
+    output logic [    DATA_W-1:0] rbuf_wr_data_o,
+    output logic                  rbuf_wr_err_o,
+    output logic                  wbb_wr_en_o,
+    output logic [ WBB_IDX_W-1:0] wbb_wr_idx_o,
+    output logic [    DATA_W-1:0] wbb_wr_data_o,
+    output logic                  move_wr_en_o,
+    output logic [MOVE_IDX_W-1:0] move_wr_idx_o,
+    output logic [    DATA_W-1:0] move_wr_data_o,
+
+    // Upstream write acknowledgement
+    output logic                 wr_ack_valid_o,
+    output logic [WDB_IDX_W-1:0] wr_ack_idx_o,
+    output logic                 wr_ack_err_o,
+
+    output logic       raw_wait_o,
+    output err_event_t err_o
+);
+
+  localparam int unsigned PRODUCERS = 4;
+  localparam int unsigned PRODUCER_W = $clog2(PRODUCERS);
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_IDX_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned RD_ID_W = $clog2(NEAR_RD_MAX);
+  localparam int unsigned WR_ID_W = $clog2(NEAR_WR_MAX);
+  localparam int unsigned WDATA_DEPTH = 3;
+  localparam int unsigned WDATA_IDX_W = $clog2(WDATA_DEPTH);
+
+  typedef struct packed {
+    logic [SET_W-1:0] set;
+    logic [SLOT_W-1:0] slot;
+    near_buf_e buffer;
+    logic [BUF_IDX_W-1:0] index;
+  } track_t;
+
+  function automatic logic [NEAR_AXI_ADDR_W-1:0] near_addr(input logic [SET_W-1:0] set,
+                                                           input logic [SLOT_W-1:0] slot);
+    return NEAR_AXI_ADDR_W'({set, slot, OFFSET_W'(0)});
+  endfunction
+
+  // Response ports open one cycle after reset
+  logic resp_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) resp_ready_q <= 1'b0;
+    else resp_ready_q <= 1'b1;
+  end
+
+  assign m_near_rready_o = resp_ready_q;
+  assign m_near_bready_o = resp_ready_q;
+
+  // Round-robin producer choice
+  logic [PRODUCERS-1:0] in_valid;
+  near_req_t [PRODUCERS-1:0] in_req;
+  logic [PRODUCER_W-1:0] rr_q;
+  logic [PRODUCER_W-1:0] grant_idx;
+  logic in_any;
+  logic accept;
+  near_req_t in_sel;
+  logic [QUEUE_IDX_W:0] count_q;
+
+  assign in_valid = {wbr_valid_i, mov_valid_i, held_valid_i, hit_valid_i};
+  assign in_req   = {wbr_req_i, mov_req_i, held_req_i, hit_req_i};
+
+  always_comb begin
+    in_any = 1'b0;
+    grant_idx = rr_q;
+    for (int k = PRODUCERS - 1; k >= 0; k--) begin
+      logic [PRODUCER_W-1:0] candidate;
+      candidate = rr_q + PRODUCER_W'(k);
+      if (in_valid[candidate]) begin
+        in_any = 1'b1;
+        grant_idx = candidate;
+      end
+    end
+  end
+
+  assign in_sel = in_req[grant_idx];
+  assign accept = in_any && (count_q != (QUEUE_IDX_W + 1)'(QUEUE_DEPTH));
+
+  assign hit_ready_o = accept && (grant_idx == 2'd0);
+  assign held_ready_o = accept && (grant_idx == 2'd1);
+  assign mov_ready_o = accept && (grant_idx == 2'd2);
+  assign wbr_ready_o = accept && (grant_idx == 2'd3);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rr_q <= '0;
+    else if (accept) rr_q <= grant_idx + 1'b1;
+  end
+
+  // In-order queue with a bypass when empty
+  near_req_t queue_q[QUEUE_DEPTH];
+  logic [QUEUE_IDX_W-1:0] head_q, tail_q;
+  logic from_queue;
+  logic cand_valid;
+  near_req_t cand;
+  logic push, pop;
+  logic issue_rd, issue_wr, issue;
+
+  assign from_queue = (count_q != '0);
+  assign cand_valid = from_queue || accept;
+  assign cand = from_queue ? queue_q[head_q] : in_sel;
+
+  assign pop = from_queue && issue;
+  assign push = accept && !(!from_queue && issue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) tail_q <= tail_q + 1'b1;
+      if (pop) head_q <= head_q + 1'b1;
+      count_q <= count_q + (QUEUE_IDX_W + 1)'(push) - (QUEUE_IDX_W + 1)'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) queue_q[tail_q] <= in_sel;
+  end
+
+  // Outstanding read and write tables
+  logic [NEAR_RD_MAX-1:0] rd_busy_q;
+  track_t rd_track_q[NEAR_RD_MAX];
+  logic [NEAR_WR_MAX-1:0] wr_busy_q;
+  track_t wr_track_q[NEAR_WR_MAX];
+  logic [RD_ID_W-1:0] rd_pick_q;
+  logic rd_pick_ok_q;
+  logic [WR_ID_W-1:0] wr_pick_q;
+  logic wr_pick_ok_q;
+
+  // Compare the candidate slot with everything in flight
+  logic rd_conflict, wr_conflict;
+
+  always_comb begin
+    rd_conflict = 1'b0;
+    for (int i = 0; i < NEAR_RD_MAX; i++) begin
+      if (rd_busy_q[i] && rd_track_q[i].set == cand.set && rd_track_q[i].slot == cand.slot) begin
+        rd_conflict = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    wr_conflict = 1'b0;
+    for (int i = 0; i < NEAR_WR_MAX; i++) begin
+      if (wr_busy_q[i] && wr_track_q[i].set == cand.set && wr_track_q[i].slot == cand.slot) begin
+        wr_conflict = 1'b1;
+      end
+    end
+  end
+
+  // Issue the candidate
+  logic ar_valid_q, aw_valid_q;
+  logic ar_free, aw_free;
+  logic [WDATA_IDX_W:0] wdata_used;
+
+  assign ar_free = !ar_valid_q || m_near_arready_i;
+  assign aw_free = !aw_valid_q || m_near_awready_i;
+
+  assign issue_rd = cand_valid && !cand.write && !wr_conflict && rd_pick_ok_q && ar_free;
+  assign issue_wr = cand_valid && cand.write && !wr_conflict && !rd_conflict && wr_pick_ok_q &&
+      aw_free && (wdata_used < (WDATA_IDX_W + 1)'(WDATA_DEPTH));
+  assign issue = issue_rd || issue_wr;
+
+  // Pick the next free IDs
+  logic [NEAR_RD_MAX-1:0] rd_free_keep, rd_free_take;
+  logic [NEAR_WR_MAX-1:0] wr_free_keep, wr_free_take;
+  logic [RD_ID_W-1:0] rd_keep_id, rd_take_id;
+  logic [WR_ID_W-1:0] wr_keep_id, wr_take_id;
+  logic rd_keep_ok, rd_take_ok, wr_keep_ok, wr_take_ok;
+
+  assign rd_free_keep = ~rd_busy_q;
+  assign rd_free_take = rd_free_keep & ~(NEAR_RD_MAX'(1) << rd_pick_q);
+  assign wr_free_keep = ~wr_busy_q;
+  assign wr_free_take = wr_free_keep & ~(NEAR_WR_MAX'(1) << wr_pick_q);
+
+  always_comb begin
+    rd_keep_ok = 1'b0;
+    rd_take_ok = 1'b0;
+    rd_keep_id = '0;
+    rd_take_id = '0;
+    for (int i = NEAR_RD_MAX - 1; i >= 0; i--) begin
+      if (rd_free_keep[i]) begin
+        rd_keep_ok = 1'b1;
+        rd_keep_id = RD_ID_W'(i);
+      end
+      if (rd_free_take[i]) begin
+        rd_take_ok = 1'b1;
+        rd_take_id = RD_ID_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    wr_keep_ok = 1'b0;
+    wr_take_ok = 1'b0;
+    wr_keep_id = '0;
+    wr_take_id = '0;
+    for (int i = NEAR_WR_MAX - 1; i >= 0; i--) begin
+      if (wr_free_keep[i]) begin
+        wr_keep_ok = 1'b1;
+        wr_keep_id = WR_ID_W'(i);
+      end
+      if (wr_free_take[i]) begin
+        wr_take_ok = 1'b1;
+        wr_take_id = WR_ID_W'(i);
+      end
+    end
+  end
+
+  // Responses
+  logic [RD_ID_W-1:0] r_id;
+  logic [WR_ID_W-1:0] b_id;
+  logic r_take, b_take;
+  track_t r_track, b_track;
+  logic r_err, b_err;
+
+  assign r_id = m_near_rid_i[RD_ID_W-1:0];
+  assign b_id = m_near_bid_i[WR_ID_W-1:0];
+  assign r_take = m_near_rvalid_i && resp_ready_q;
+  assign b_take = m_near_bvalid_i && resp_ready_q;
+  assign r_track = rd_track_q[r_id];
+  assign b_track = wr_track_q[b_id];
+  assign r_err = m_near_rresp_i inside {2'b10, 2'b11};
+  assign b_err = m_near_bresp_i inside {2'b10, 2'b11};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q <= '0;
+      wr_busy_q <= '0;
+      rd_pick_q <= '0;
+      rd_pick_ok_q <= 1'b0;
+      wr_pick_q <= '0;
+      wr_pick_ok_q <= 1'b0;
+    end else begin
+      rd_pick_q <= issue_rd ? rd_take_id : rd_keep_id;
+      rd_pick_ok_q <= issue_rd ? rd_take_ok : rd_keep_ok;
+      wr_pick_q <= issue_wr ? wr_take_id : wr_keep_id;
+      wr_pick_ok_q <= issue_wr ? wr_take_ok : wr_keep_ok;
+      for (int i = 0; i < NEAR_RD_MAX; i++) begin
+        if (issue_rd && rd_pick_q == RD_ID_W'(i)) rd_busy_q[i] <= 1'b1;
+        else if (r_take && r_id == RD_ID_W'(i)) rd_busy_q[i] <= 1'b0;
+      end
+      for (int i = 0; i < NEAR_WR_MAX; i++) begin
+        if (issue_wr && wr_pick_q == WR_ID_W'(i)) wr_busy_q[i] <= 1'b1;
+        else if (b_take && b_id == WR_ID_W'(i)) wr_busy_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_rd) rd_track_q[rd_pick_q] <= '{cand.set, cand.slot, cand.buffer, cand.index};
+    if (issue_wr) wr_track_q[wr_pick_q] <= '{cand.set, cand.slot, cand.buffer, cand.index};
+  end
+
+  // Address channels
+  logic [RD_ID_W-1:0] ar_id_q;
+  logic [WR_ID_W-1:0] aw_id_q;
+  logic [NEAR_AXI_ADDR_W-1:0] ar_addr_q, aw_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      aw_valid_q <= 1'b0;
+    end else begin
+      if (issue_rd) ar_valid_q <= 1'b1;
+      else if (m_near_arready_i) ar_valid_q <= 1'b0;
+      if (issue_wr) aw_valid_q <= 1'b1;
+      else if (m_near_awready_i) aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_rd) begin
+      ar_id_q   <= rd_pick_q;
+      ar_addr_q <= near_addr(cand.set, cand.slot);
+    end
+    if (issue_wr) begin
+      aw_id_q   <= wr_pick_q;
+      aw_addr_q <= near_addr(cand.set, cand.slot);
+    end
+  end
+
+  assign m_near_arvalid_o = ar_valid_q;
+  assign m_near_arid_o = NEAR_ID_W'(ar_id_q);
+  assign m_near_araddr_o = ar_addr_q;
+  assign m_near_arlen_o = 8'd0;
+  assign m_near_arsize_o = 3'd6;
+  assign m_near_arburst_o = 2'b01;
+
+  assign m_near_awvalid_o = aw_valid_q;
+  assign m_near_awid_o = NEAR_ID_W'(aw_id_q);
+  assign m_near_awaddr_o = aw_addr_q;
+  assign m_near_awlen_o = 8'd0;
+  assign m_near_awsize_o = 3'd6;
+  assign m_near_awburst_o = 2'b01;
+
+  // Read write data from its source
+  logic src_valid_q;
+  near_buf_e src_buffer_q;
+
+  assign wdb_rd_en_o   = issue_wr && cand.buffer == NBUF_WDB;
+  assign wdb_rd_idx_o  = cand.index[WDB_IDX_W-1:0];
+  assign frb_rd_en_o   = issue_wr && cand.buffer == NBUF_FRB;
+  assign frb_rd_idx_o  = cand.index[FRB_IDX_W-1:0];
+  assign move_rd_en_o  = issue_wr && cand.buffer == NBUF_MOVE;
+  assign move_rd_idx_o = cand.index[MOVE_IDX_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_valid_q  <= 1'b0;
+      src_buffer_q <= NBUF_WDB;
+    end else begin
+      src_valid_q <= issue_wr;
+      if (issue_wr) src_buffer_q <= cand.buffer;
+    end
+  end
+
+  // Queue write data for the W channel
+  logic [DATA_W-1:0] wdata_q[WDATA_DEPTH];
+  logic [STRB_W-1:0] wstrb_q[WDATA_DEPTH];
+  logic [WDATA_IDX_W-1:0] w_head_q, w_tail_q;
+  logic [WDATA_IDX_W:0] w_count_q;
+  logic w_pop;
+  logic [DATA_W-1:0] src_data;
+  logic [STRB_W-1:0] src_strb;
+
+  assign wdata_used = w_count_q + (WDATA_IDX_W + 1)'(src_valid_q);
+  assign w_pop = m_near_wvalid_o && m_near_wready_i;
+
+  always_comb begin
+    unique case (src_buffer_q)
+      NBUF_WDB: begin
+        src_data = wdb_rd_data_i;
+        src_strb = wdb_rd_strb_i;
+      end
+      NBUF_FRB: begin
+        src_data = frb_rd_data_i;
+        src_strb = '1;
+      end
+      default: begin
+        src_data = move_rd_data_i;
+        src_strb = '1;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_head_q  <= '0;
+      w_tail_q  <= '0;
+      w_count_q <= '0;
+    end else begin
+      if (src_valid_q) begin
+        w_tail_q <= (w_tail_q == WDATA_IDX_W'(WDATA_DEPTH - 1)) ? '0 : w_tail_q + 1'b1;
+      end
+      if (w_pop) begin
+        w_head_q <= (w_head_q == WDATA_IDX_W'(WDATA_DEPTH - 1)) ? '0 : w_head_q + 1'b1;
+      end
+      w_count_q <= w_count_q + (WDATA_IDX_W + 1)'(src_valid_q) - (WDATA_IDX_W + 1)'(w_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (src_valid_q) begin
+      wdata_q[w_tail_q] <= src_data;
+      wstrb_q[w_tail_q] <= src_strb;
+    end
+  end
+
+  assign m_near_wvalid_o = (w_count_q != '0);
+  assign m_near_wdata_o = wdata_q[w_head_q];
+  assign m_near_wstrb_o = wstrb_q[w_head_q];
+  assign m_near_wlast_o = 1'b1;
+
+  // Deliver read data
+  assign rbuf_wr_en_o = r_take && r_track.buffer == NBUF_RBUF;
+  assign rbuf_wr_idx_o = RBUF_IDX_W'(r_track.index);
+  assign rbuf_wr_data_o = m_near_rdata_i;
+  assign rbuf_wr_err_o = r_err;
+  assign wbb_wr_en_o = r_take && r_track.buffer == NBUF_WBB;
+  assign wbb_wr_idx_o = WBB_IDX_W'(r_track.index);
+  assign wbb_wr_data_o = m_near_rdata_i;
+  assign move_wr_en_o = r_take && r_track.buffer == NBUF_MOVE;
+  assign move_wr_idx_o = MOVE_IDX_W'(r_track.index);
+  assign move_wr_data_o = m_near_rdata_i;
+
+  // Acknowledge upstream writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ack_valid_o <= 1'b0;
+      wr_ack_idx_o   <= '0;
+      wr_ack_err_o   <= 1'b0;
+    end else begin
+      wr_ack_valid_o <= b_take && b_track.buffer == NBUF_WDB;
+      wr_ack_idx_o   <= WDB_IDX_W'(b_track.index);
+      wr_ack_err_o   <= b_err;
+    end
+  end
+
+  // Count reads held behind a write of their slot
+  logic raw_hit;
+  logic raw_counted_q;
+
+  assign raw_hit = cand_valid && !cand.write && wr_conflict && !(from_queue && raw_counted_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_counted_q <= 1'b0;
+      raw_wait_o <= 1'b0;
+    end else begin
+      raw_wait_o <= raw_hit;
+      if (!from_queue) raw_counted_q <= raw_hit && push;
+      else if (pop) raw_counted_q <= 1'b0;
+      else if (raw_hit) raw_counted_q <= 1'b1;
+    end
+  end
+
+  // Report errors
+  // A B error that meets an R error in one cycle waits in a one-entry holding register.
+  // A third error while that register is full is dropped, which only loses a count.
+  err_event_t r_event, b_event, held_event_q;
+
+  assign r_event = '{
+          valid: r_take && r_err,
+          kind: ERR_NEAR_RD,
+          addr: ADDR_W'(near_addr(r_track.set, r_track.slot))
+      };
+  assign b_event = '{
+          valid: b_take && b_err,
+          kind: ERR_NEAR_WR,
+          addr: ADDR_W'(near_addr(b_track.set, b_track.slot))
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+      held_event_q <= '0;
+    end else begin
+      if (r_event.valid) begin
+        err_o <= r_event;
+        if (b_event.valid && !held_event_q.valid) held_event_q <= b_event;
+      end else if (held_event_q.valid) begin
+        err_o <= held_event_q;
+        held_event_q <= b_event;
+      end else begin
+        err_o <= b_event;
+      end
+    end
+  end
+
+  // Checks
+  `PLC_ASSERT(a_hit_stable, hit_valid_i && !hit_ready_o |=> hit_valid_i && $stable(hit_req_i))
+  `PLC_ASSERT(a_held_stable, held_valid_i && !held_ready_o |=> held_valid_i && $stable(held_req_i))
+  `PLC_ASSERT(a_mov_stable, mov_valid_i && !mov_ready_o |=> mov_valid_i && $stable(mov_req_i))
+  `PLC_ASSERT(a_wbr_stable, wbr_valid_i && !wbr_ready_o |=> wbr_valid_i && $stable(wbr_req_i))
+  `PLC_ASSERT(a_ar_stable, m_near_arvalid_o && !m_near_arready_i |=> m_near_arvalid_o && $stable
+                           ({m_near_arid_o, m_near_araddr_o}))
+  `PLC_ASSERT(a_aw_stable, m_near_awvalid_o && !m_near_awready_i |=> m_near_awvalid_o && $stable
+                           ({m_near_awid_o, m_near_awaddr_o}))
+  `PLC_ASSERT(a_w_stable, m_near_wvalid_o && !m_near_wready_i |=> m_near_wvalid_o && $stable
+                          ({m_near_wdata_o, m_near_wstrb_o}))
+  `PLC_ASSERT(a_queue_overflow, push |-> count_q < (QUEUE_IDX_W + 1)'(QUEUE_DEPTH) || pop)
+  `PLC_ASSERT(a_wdata_overflow,
+              src_valid_q |-> w_count_q < (WDATA_IDX_W + 1)'(WDATA_DEPTH) || w_pop)
+  `PLC_ASSERT(a_r_known_id,
+              m_near_rvalid_i |-> rd_busy_q[r_id] && m_near_rid_i < NEAR_ID_W'(NEAR_RD_MAX))
+  `PLC_ASSERT(a_b_known_id,
+              m_near_bvalid_i |-> wr_busy_q[b_id] && m_near_bid_i < NEAR_ID_W'(NEAR_WR_MAX))
+  `PLC_ASSERT(a_r_single_beat, m_near_rvalid_i |-> m_near_rlast_i)
+  `PLC_ASSERT(a_pick_free, rd_pick_ok_q |-> !rd_busy_q[rd_pick_q])
+
+endmodule

@@ -1,0 +1,464 @@
+// Write-back engine
+
+`include "plc_assert.svh"
+
+module plc_wb_engine
+  import plc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [SLICE_W-1:0] slice_id_i,
+
+    // Victim groups
+    input  logic                          group_valid_i,
+    input  victim_group_t                 group_i,
+    output logic                          group_ready_o,
+    output logic          [  GROUP_W-1:0] group_idx_o,
+    output logic                          chain_grp_alloc_o,
+    input  logic          [   GROUPS-1:0] chain_grp_go_i,
+    output logic          [   GROUPS-1:0] chain_grp_done_o,
+    output logic          [   GROUPS-1:0] grp_live_o,
+    input  logic                          wbq_valid_i,
+    input  logic          [SB_ADDR_W-1:0] wbq_sb_i,
+    input  logic          [   GROUPS-1:0] wbq_mask_i,
+    output logic                          wbq_busy_o,
+
+    // Read-outs into the WBB
+    output logic                      near_valid_o,
+    output near_req_t                 near_req_o,
+    input  logic                      near_ready_i,
+    input  logic                      wbb_wr_en_i,
+    input  logic      [WBB_IDX_W-1:0] wbb_wr_idx_i,
+    input  logic      [   DATA_W-1:0] wbb_wr_data_i,
+
+    // Far writes
+    output logic                        far_wr_valid_o,
+    output far_wr_req_t                 far_wr_o,
+    input  logic                        far_wr_ready_i,
+    input  logic                        wbb_rd_en_i,
+    input  logic        [WBB_IDX_W-1:0] wbb_rd_idx_i,
+    output logic        [   DATA_W-1:0] wbb_rd_data_o,
+    input  logic                        far_b_valid_i,
+    input  logic        [WBB_IDX_W-1:0] far_b_idx_i,
+    // Far write errors are counted by the far scheduler
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                        far_b_err_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                        writeback_o
+);
+
+  localparam int unsigned VICTIM_W = SLOT_W + 2 * SB_LINES;
+  localparam int unsigned PENDING_W = $clog2(TAGS * SB_LINES + 1);
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] start;
+    line_vec_t present;
+    line_vec_t dirty;
+  } layout_t;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [WAY_W-1:0]   victim;
+    logic [LINE_W-1:0]  line;
+  } entry_info_t;
+
+  typedef enum logic [2:0] {
+    SCAN_IDLE,
+    SCAN_SEEK,
+    SCAN_LOAD,
+    SCAN_LINES,
+    SCAN_FINISH
+  } scan_state_e;
+
+  // Group slots
+  logic [GROUPS-1:0] live_q;
+  logic [GROUPS-1:0] readout_done_q;
+  logic [SET_W-1:0] group_set_q[GROUPS];
+  logic [GROUPS-1:0][TAGS-1:0] dirty_victim_q;
+  logic [TAG_W-1:0] victim_tag_q[GROUPS][TAGS];
+  logic [PENDING_W-1:0] pending_q[GROUPS];
+  logic free_found;
+  logic [GROUP_W-1:0] free_group;
+  logic group_take;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_group = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (!live_q[g]) begin
+        free_found = 1'b1;
+        free_group = GROUP_W'(g);
+      end
+    end
+  end
+
+  assign group_ready_o = free_found;
+  assign group_idx_o = free_group;
+  assign group_take = group_valid_i && free_found;
+  assign chain_grp_alloc_o = group_take;
+  assign grp_live_o = live_q;
+
+  always_ff @(posedge clk_i) begin
+    if (group_take) begin
+      group_set_q[free_group] <= group_i.set;
+      for (int t = 0; t < TAGS; t++) victim_tag_q[free_group][t] <= group_i.victim[t].tag;
+    end
+  end
+
+  // Store victim layouts for the read-out
+  layout_t [TAGS-1:0] layout_in;
+  layout_t [TAGS-1:0] layout_out;
+  logic layout_rd_en;
+  logic [GROUP_W-1:0] active_group_q;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      layout_in[t] = '{group_i.victim[t].start, group_i.victim[t].present, group_i.victim[t].dirty};
+    end
+  end
+
+  plc_ram_1r1w #(
+      .WIDTH(TAGS * VICTIM_W),
+      .DEPTH(GROUPS)
+  ) u_layout (
+      .clk_i    (clk_i),
+      .wr_en_i  (group_take),
+      .wr_addr_i(free_group),
+      .wr_data_i(layout_in),
+      .rd_en_i  (layout_rd_en),
+      .rd_addr_i(active_group_q),
+      .rd_data_o(layout_out)
+  );
+
+  // Choose the next group whose chain turn has come
+  logic [GROUPS-1:0] ready_groups;
+  logic ready_found;
+  logic [GROUP_W-1:0] ready_group;
+
+  assign ready_groups = chain_grp_go_i & live_q & ~readout_done_q;
+
+  always_comb begin
+    ready_found = 1'b0;
+    ready_group = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (ready_groups[g]) begin
+        ready_found = 1'b1;
+        ready_group = GROUP_W'(g);
+      end
+    end
+  end
+
+  // Walk victims and their dirty lines
+  scan_state_e state_q;
+  logic [TAGS-1:0] victims_left_q;
+  logic [WAY_W-1:0] victim_q;
+  logic [SLOT_W-1:0] start_q;
+  line_vec_t present_q;
+  line_vec_t todo_q;
+  line_vec_t lowest;
+  logic [LINE_W-1:0] lowest_line;
+  logic [WAY_W-1:0] next_victim;
+  logic stage_b_valid_q, stage_c_valid_q;
+  logic stage_b_take, stage_c_take;
+  logic group_finished;
+
+  assign lowest = todo_q & (~todo_q + 1'b1);
+
+  always_comb begin
+    lowest_line = '0;
+    for (int l = 0; l < SB_LINES; l++) if (lowest[l]) lowest_line = LINE_W'(l);
+  end
+
+  always_comb begin
+    next_victim = '0;
+    for (int t = TAGS - 1; t >= 0; t--) if (victims_left_q[t]) next_victim = WAY_W'(t);
+  end
+
+  assign layout_rd_en = (state_q == SCAN_SEEK) && (victims_left_q != '0);
+  assign stage_b_take = (state_q == SCAN_LINES) && (todo_q != '0) && (!stage_b_valid_q || stage_c_take);
+  assign group_finished = (state_q == SCAN_FINISH) && !stage_b_valid_q && !stage_c_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SCAN_IDLE;
+      active_group_q <= '0;
+      victims_left_q <= '0;
+      victim_q <= '0;
+      start_q <= '0;
+      present_q <= '0;
+      todo_q <= '0;
+    end else begin
+      unique case (state_q)
+        SCAN_IDLE: begin
+          if (ready_found) begin
+            active_group_q <= ready_group;
+            victims_left_q <= dirty_victim_q[ready_group];
+            state_q <= SCAN_SEEK;
+          end
+        end
+        SCAN_SEEK: begin
+          if (victims_left_q == '0) begin
+            state_q <= SCAN_FINISH;
+          end else begin
+            victim_q <= next_victim;
+            victims_left_q[next_victim] <= 1'b0;
+            state_q <= SCAN_LOAD;
+          end
+        end
+        SCAN_LOAD: begin
+          start_q <= layout_out[victim_q].start;
+          present_q <= layout_out[victim_q].present;
+          todo_q <= layout_out[victim_q].dirty;
+          state_q <= SCAN_LINES;
+        end
+        SCAN_LINES: begin
+          if (todo_q == '0) state_q <= SCAN_SEEK;
+          else if (stage_b_take) todo_q <= todo_q & ~lowest;
+        end
+        default: begin
+          if (group_finished) state_q <= SCAN_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Stage B: lines below the one read out
+  logic [GROUP_W-1:0] b_group_q;
+  logic [WAY_W-1:0] b_victim_q;
+  logic [LINE_W-1:0] b_line_q;
+  logic [SLOT_W-1:0] b_start_q;
+  line_vec_t b_below_q;
+  logic [SLOT_W-1:0] b_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stage_b_valid_q <= 1'b0;
+    else if (stage_b_take) stage_b_valid_q <= 1'b1;
+    else if (stage_c_take) stage_b_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_b_take) begin
+      b_group_q  <= active_group_q;
+      b_victim_q <= victim_q;
+      b_line_q   <= lowest_line;
+      b_start_q  <= start_q;
+      b_below_q  <= present_q & (lowest - 1'b1);
+    end
+  end
+
+  assign b_slot = b_start_q + SLOT_W'($countones(b_below_q));
+
+  // WBB free list
+  logic [WBB_ENTRIES-1:0] wbb_busy_q;
+  logic [WBB_ENTRIES-1:0] wbb_free_keep, wbb_free_take;
+  logic [WBB_IDX_W-1:0] wbb_pick_q, wbb_keep_id, wbb_take_id;
+  logic wbb_pick_ok_q, wbb_keep_ok, wbb_take_ok;
+
+  assign wbb_free_keep = ~wbb_busy_q;
+  assign wbb_free_take = wbb_free_keep & ~(WBB_ENTRIES'(1) << wbb_pick_q);
+
+  always_comb begin
+    wbb_keep_ok = 1'b0;
+    wbb_take_ok = 1'b0;
+    wbb_keep_id = '0;
+    wbb_take_id = '0;
+    for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
+      if (wbb_free_keep[i]) begin
+        wbb_keep_ok = 1'b1;
+        wbb_keep_id = WBB_IDX_W'(i);
+      end
+      if (wbb_free_take[i]) begin
+        wbb_take_ok = 1'b1;
+        wbb_take_id = WBB_IDX_W'(i);
+      end
+    end
+  end
+
+  // Stage C: near read request
+  logic c_free;
+
+  assign c_free = !stage_c_valid_q || near_ready_i;
+  assign stage_c_take = stage_b_valid_q && c_free && wbb_pick_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stage_c_valid_q <= 1'b0;
+    else if (stage_c_take) stage_c_valid_q <= 1'b1;
+    else if (near_ready_i) stage_c_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_c_take) begin
+      near_req_o <= '{
+          write: 1'b0,
+          set: group_set_q[b_group_q],
+          slot: b_slot,
+          buffer: NBUF_WBB,
+          index: BUF_IDX_W'(wbb_pick_q)
+      };
+    end
+  end
+
+  assign near_valid_o = stage_c_valid_q;
+
+  // WBB entry tracking
+  entry_info_t entry_info_q[WBB_ENTRIES];
+  logic [WBB_ENTRIES-1:0] filled_q;
+  logic [WBB_ENTRIES-1:0] issued_q;
+  logic [WBB_ENTRIES-1:0] sendable;
+  logic send_found;
+  logic [WBB_IDX_W-1:0] send_idx;
+  logic far_load;
+  entry_info_t send_info;
+
+  assign sendable = filled_q & ~issued_q;
+
+  always_comb begin
+    send_found = 1'b0;
+    send_idx   = '0;
+    for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
+      if (sendable[i]) begin
+        send_found = 1'b1;
+        send_idx   = WBB_IDX_W'(i);
+      end
+    end
+  end
+
+  assign far_load  = send_found && (!far_wr_valid_o || far_wr_ready_i);
+  assign send_info = entry_info_q[send_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbb_busy_q <= '0;
+      filled_q <= '0;
+      issued_q <= '0;
+      wbb_pick_q <= '0;
+      wbb_pick_ok_q <= 1'b0;
+    end else begin
+      wbb_pick_q <= stage_c_take ? wbb_take_id : wbb_keep_id;
+      wbb_pick_ok_q <= stage_c_take ? wbb_take_ok : wbb_keep_ok;
+      for (int i = 0; i < WBB_ENTRIES; i++) begin
+        if (stage_c_take && wbb_pick_q == WBB_IDX_W'(i)) begin
+          wbb_busy_q[i] <= 1'b1;
+          filled_q[i]   <= 1'b0;
+          issued_q[i]   <= 1'b0;
+        end else begin
+          if (far_b_valid_i && far_b_idx_i == WBB_IDX_W'(i)) wbb_busy_q[i] <= 1'b0;
+          if (wbb_wr_en_i && wbb_wr_idx_i == WBB_IDX_W'(i)) filled_q[i] <= 1'b1;
+          if (far_load && send_idx == WBB_IDX_W'(i)) issued_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_c_take) entry_info_q[wbb_pick_q] <= '{b_group_q, b_victim_q, b_line_q};
+  end
+
+  plc_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(WBB_ENTRIES)
+  ) u_wbb (
+      .clk_i    (clk_i),
+      .wr_en_i  (wbb_wr_en_i),
+      .wr_addr_i(wbb_wr_idx_i),
+      .wr_data_i(wbb_wr_data_i),
+      .rd_en_i  (wbb_rd_en_i),
+      .rd_addr_i(wbb_rd_idx_i),
+      .rd_data_o(wbb_rd_data_o)
+  );
+
+  // Far writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) far_wr_valid_o <= 1'b0;
+    else if (far_load) far_wr_valid_o <= 1'b1;
+    else if (far_wr_ready_i) far_wr_valid_o <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (far_load) begin
+      far_wr_o <= '{
+          line_addr: {
+            victim_tag_q[send_info.group][send_info.victim],
+            group_set_q[send_info.group],
+            slice_id_i,
+            send_info.line
+          },
+          wbb: send_idx
+      };
+    end
+  end
+
+  assign writeback_o = far_wr_valid_o && far_wr_ready_i;
+
+  // Group bookkeeping
+  logic [GROUP_W-1:0] b_done_group;
+
+  logic [GROUPS-1:0] pending_up, pending_down;
+
+  assign b_done_group = entry_info_q[far_b_idx_i].group;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      pending_up[g]   = stage_c_take && b_group_q == GROUP_W'(g);
+      pending_down[g] = far_b_valid_i && b_done_group == GROUP_W'(g);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      readout_done_q <= '0;
+      dirty_victim_q <= '0;
+      chain_grp_done_o <= '0;
+      for (int g = 0; g < GROUPS; g++) pending_q[g] <= '0;
+    end else begin
+      chain_grp_done_o <= '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        pending_q[g] <= pending_q[g] + PENDING_W'(pending_up[g]) - PENDING_W'(pending_down[g]);
+        if (group_take && free_group == GROUP_W'(g)) begin
+          live_q[g] <= 1'b1;
+          readout_done_q[g] <= 1'b0;
+          for (int t = 0; t < TAGS; t++) begin
+            dirty_victim_q[g][t] <= group_i.mask[t] && (group_i.victim[t].dirty != '0);
+          end
+        end else if (readout_done_q[g] && pending_q[g] == '0) begin
+          live_q[g] <= 1'b0;
+        end
+        if (group_finished && active_group_q == GROUP_W'(g)) begin
+          readout_done_q[g]   <= 1'b1;
+          chain_grp_done_o[g] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Victim query for far-read ordering
+  logic [ TAG_W-1:0] query_tag;
+  logic [ SET_W-1:0] query_set;
+  logic [GROUPS-1:0] group_match;
+
+  assign query_tag = wbq_sb_i[SB_ADDR_W-1-:TAG_W];
+  assign query_set = wbq_sb_i[SET_W-1:0];
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_match[g] = 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        if (dirty_victim_q[g][t] && victim_tag_q[g][t] == query_tag) group_match[g] = 1'b1;
+      end
+      group_match[g] = group_match[g] && group_set_q[g] == query_set && live_q[g] && wbq_mask_i[g];
+    end
+  end
+
+  assign wbq_busy_o = wbq_valid_i && (group_match != '0);
+
+  // Checks
+  `PLC_ASSERT(a_group_stable, group_valid_i && !group_ready_o |=> group_valid_i && $stable(group_i))
+  `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> near_valid_o && $stable(near_req_o))
+  `PLC_ASSERT(a_far_stable, far_wr_valid_o && !far_wr_ready_i |=> far_wr_valid_o && $stable
+                            (far_wr_o))
+  `PLC_ASSERT(a_fill_busy, wbb_wr_en_i |-> wbb_busy_q[wbb_wr_idx_i] && !filled_q[wbb_wr_idx_i])
+  `PLC_ASSERT(a_b_issued, far_b_valid_i |-> wbb_busy_q[far_b_idx_i] && issued_q[far_b_idx_i])
+  `PLC_ASSERT(a_pending_positive, far_b_valid_i |-> pending_q[b_done_group] != '0)
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/wb_engine/plc_wb_engine.sv
