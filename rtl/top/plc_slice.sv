@@ -442,6 +442,8 @@ module plc_slice
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
+      .hold_pend_i        (hold_valid),
+      .hold_pend_mshr_i   (hold_req.mshr),
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
       .op_ready_o         (op_ready),

@@ -1,0 +1,221 @@
+// Hold queue testbench
+
+module tb;
+  import plc_pkg::*;
+
+  localparam int unsigned CYCLES = 40000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic hold_valid;
+  hold_req_t hold_req;
+  logic hold_ready;
+  logic [MSHRS-1:0] op_ready;
+  logic insert;
+  logic [MSHR_W-1:0] insert_mshr;
+  logic release_pulse;
+  logic [MSHR_W-1:0] release_mshr;
+  logic near_valid;
+  near_req_t near_req;
+  logic near_ready;
+
+  always #5 clk = ~clk;
+
+  plc_hold_queue dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .hold_valid_i  (hold_valid),
+      .hold_req_i    (hold_req),
+      .hold_ready_o  (hold_ready),
+      .op_ready_i    (op_ready),
+      .insert_o      (insert),
+      .insert_mshr_o (insert_mshr),
+      .release_o     (release_pulse),
+      .release_mshr_o(release_mshr),
+      .near_valid_o  (near_valid),
+      .near_req_o    (near_req),
+      .near_ready_i  (near_ready)
+  );
+
+  // A request is named by a sequence number carried in its set and slot fields
+  typedef struct {
+    int unsigned seq;
+    int unsigned mshr;
+  } entry_t;
+
+  entry_t pool[$];
+  entry_t snapshot[$];
+  int unsigned fifo[MSHRS][$];
+  int unsigned outstanding[MSHRS];
+  bit [MSHRS-1:0] ready_snapshot;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned next_seq = 0;
+  int unsigned released = 0;
+  int unsigned inserted = 0;
+  int unsigned full_cycles = 0;
+
+  function automatic int unsigned seq_of(near_req_t req);
+    return 32'({req.set, req.slot});
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL cycle %0t: %s", $time, what);
+    end
+  endtask
+
+  task automatic new_request();
+    int unsigned seq;
+    seq = next_seq++;
+    hold_req = '0;
+    hold_req.mshr = MSHR_W'($urandom_range(MSHRS - 1));
+    hold_req.req.write = 1'($urandom_range(1));
+    {hold_req.req.set, hold_req.req.slot} = (SET_W + SLOT_W)'(seq);
+    hold_req.req.buffer = hold_req.req.write ? NBUF_WDB : NBUF_RBUF;
+    hold_req.req.index = BUF_IDX_W'($urandom);
+    hold_req.sb = SB_ADDR_W'($urandom);
+    hold_req.line = LINE_W'($urandom);
+  endtask
+
+  initial begin
+    bit prev_valid;
+    bit prev_accept;
+    bit taken;
+    int unsigned rise_pct;
+    int unsigned send_pct;
+
+    void'($urandom(32'd11));
+    hold_valid = 1'b0;
+    hold_req = '0;
+    op_ready = '0;
+    near_ready = 1'b0;
+    prev_valid = 1'b0;
+    prev_accept = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    $display("hold_queue: %0d cycles with random op_ready and backpressure", CYCLES);
+
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+
+      // Alternate calm phases with phases that fill the pool
+      rise_pct = ((cycle / 2000) % 2 == 0) ? 8 : 1;
+      send_pct = ((cycle / 2000) % 2 == 0) ? 50 : 90;
+
+      // A new output must be the oldest entry that was eligible when it was picked
+      if (near_valid && (!prev_valid || prev_accept)) begin
+        int found;
+        int oldest;
+        found  = -1;
+        oldest = -1;
+        foreach (snapshot[i]) begin
+          if (snapshot[i].seq == seq_of(near_req)) found = i;
+          if (oldest < 0 && ready_snapshot[snapshot[i].mshr]) oldest = i;
+        end
+        check(found >= 0, $sformatf("output %0d was not in the pool", seq_of(near_req)));
+        check(found >= 0 && found == oldest, $sformatf(
+              "output %0d is not the oldest eligible", seq_of(near_req)));
+        foreach (pool[i]) begin
+          if (pool[i].seq == seq_of(near_req)) begin
+            pool.delete(i);
+            break;
+          end
+        end
+      end
+
+      // Retire MSHRs with nothing held, and raise op_ready at random
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (op_ready[m] && outstanding[m] == 0 && $urandom_range(99) < 10) op_ready[m] = 1'b0;
+        else if (!op_ready[m] && $urandom_range(99) < rise_pct) op_ready[m] = 1'b1;
+      end
+
+      // Drive a request (held stable until taken) and the near ready
+      if (!hold_valid && $urandom_range(99) < send_pct) begin
+        new_request();
+        hold_valid = 1'b1;
+      end
+      near_ready = $urandom_range(99) < 60;
+      #1;
+
+      // Snapshot what the next pick may see
+      snapshot = pool;
+      ready_snapshot = op_ready;
+
+      // Insert bookkeeping
+      check(insert == (hold_valid && hold_ready), "insert_o does not match the handshake");
+      if (!hold_ready) full_cycles++;
+      if (hold_valid && hold_ready) begin
+        entry_t entry;
+        check(insert_mshr == hold_req.mshr, "insert_mshr_o is wrong");
+        entry.seq  = seq_of(hold_req.req);
+        entry.mshr = 32'(hold_req.mshr);
+        pool.push_back(entry);
+        fifo[entry.mshr].push_back(entry.seq);
+        outstanding[entry.mshr]++;
+        inserted++;
+      end
+
+      // Release bookkeeping and per-MSHR order
+      check(release_pulse == (near_valid && near_ready), "release_o does not match the handshake");
+      if (near_valid && near_ready) begin
+        int unsigned m;
+        m = 32'(release_mshr);
+        check(fifo[m].size() != 0, $sformatf("release on MSHR %0d with nothing held", m));
+        if (fifo[m].size() != 0) begin
+          check(fifo[m][0] == seq_of(near_req), $sformatf(
+                "MSHR %0d released %0d before %0d", m, seq_of(near_req), fifo[m][0]));
+          void'(fifo[m].pop_front());
+          outstanding[m]--;
+        end
+        check(op_ready[m], $sformatf("release on MSHR %0d without op_ready", m));
+        released++;
+      end
+      prev_valid = near_valid;
+      prev_accept = near_valid && near_ready;
+
+      taken = hold_valid && hold_ready;
+      @(posedge clk);
+      #1;
+      if (taken) hold_valid = 1'b0;
+
+      if (cycle % 10000 == 9999) begin
+        $display("hold_queue: cycle %0d, %0d released, %0d cycles full, %0d checks failed",
+                 cycle + 1, released, full_cycles, failed);
+      end
+    end
+
+    // Drain everything with op_ready up
+    @(negedge clk);
+    hold_valid = 1'b0;
+    op_ready   = '1;
+    near_ready = 1'b1;
+    repeat (200) begin
+      #1;
+      if (near_valid && near_ready) begin
+        int unsigned m;
+        m = 32'(release_mshr);
+        if (fifo[m].size() != 0) begin
+          check(fifo[m][0] == seq_of(near_req), "drain order");
+          void'(fifo[m].pop_front());
+        end
+        released++;
+      end
+      @(negedge clk);
+    end
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      check(fifo[m].size() == 0, $sformatf("MSHR %0d still holds %0d", m, fifo[m].size()));
+    end
+    check(full_cycles > 100, "the pool never filled");
+    check(released == inserted, $sformatf("released %0d of %0d", released, inserted));
+
+    $display("hold_queue: %0d requests released, pool full for %0d cycles", released, full_cycles);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "hold_queue failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,751 @@
+// Miss engine testbench
+
+module tb;
+  import plc_pkg::*;
+
+  localparam int unsigned TARGET_OPS = 800;
+  localparam int unsigned MAX_CYCLES = 400000;
+  localparam int unsigned TEST_SETS = 4;
+  localparam int unsigned TAG_POOL = 6;
+  localparam int unsigned WB_LAG = MSHRS + 6;
+  localparam logic [SLICE_W-1:0] SLICE = 3'd5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic mshr_valid;
+  mshr_alloc_t mshr_alloc;
+  logic mshr_ready;
+  logic [MSHR_W-1:0] mshr_alloc_idx;
+  logic cam_query_valid;
+  cam_query_t cam_query;
+  cam_result_t cam_result;
+  logic hold_insert;
+  logic [MSHR_W-1:0] hold_insert_mshr;
+  logic hold_release;
+  logic [MSHR_W-1:0] hold_release_mshr;
+  logic [MSHRS-1:0] op_ready;
+  logic chain_alloc;
+  logic [MSHR_W-1:0] chain_idx;
+  logic [SET_W-1:0] chain_set;
+  logic [MSHRS-1:0] chain_go;
+  logic [MSHRS-1:0] chain_done;
+  logic [GROUPS-1:0] grp_live;
+  logic wbq_valid;
+  logic [SB_ADDR_W-1:0] wbq_sb;
+  logic [GROUPS-1:0] wbq_mask;
+  logic wbq_busy;
+  logic [FRB_IDX_W:0] frb_free;
+  logic far_rd_valid;
+  far_rd_req_t far_rd;
+  logic far_rd_ready;
+  logic far_fill_valid;
+  far_fill_t far_fill;
+  logic near_valid;
+  near_req_t near_req;
+  logic near_ready;
+  logic move_wr_en;
+  logic [MOVE_IDX_W-1:0] move_wr_idx;
+  logic [DATA_W-1:0] move_wr_data;
+  logic move_rd_en;
+  logic [MOVE_IDX_W-1:0] move_rd_idx;
+  logic [DATA_W-1:0] move_rd_data;
+  logic [MSHRS-1:0] busy;
+  logic far_forward;
+
+  always #5 clk = ~clk;
+
+  plc_miss_engine dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .mshr_valid_i       (mshr_valid),
+      .mshr_alloc_i       (mshr_alloc),
+      .mshr_ready_o       (mshr_ready),
+      .mshr_alloc_idx_o   (mshr_alloc_idx),
+      .cam_query_valid_i  (cam_query_valid),
+      .cam_query_i        (cam_query),
+      .cam_result_o       (cam_result),
+      .hold_insert_i      (hold_insert),
+      .hold_insert_mshr_i (hold_insert_mshr),
+      .hold_pend_i        (hold_insert),
+      .hold_pend_mshr_i   (hold_insert_mshr),
+      .hold_release_i     (hold_release),
+      .hold_release_mshr_i(hold_release_mshr),
+      .op_ready_o         (op_ready),
+      .chain_mshr_alloc_o (chain_alloc),
+      .chain_mshr_idx_o   (chain_idx),
+      .chain_set_o        (chain_set),
+      .chain_mshr_go_i    (chain_go),
+      .chain_mshr_done_o  (chain_done),
+      .grp_live_i         (grp_live),
+      .wbq_valid_o        (wbq_valid),
+      .wbq_sb_o           (wbq_sb),
+      .wbq_mask_o         (wbq_mask),
+      .wbq_busy_i         (wbq_busy),
+      .frb_free_i         (frb_free),
+      .far_rd_valid_o     (far_rd_valid),
+      .far_rd_o           (far_rd),
+      .far_rd_ready_i     (far_rd_ready),
+      .far_fill_valid_i   (far_fill_valid),
+      .far_fill_i         (far_fill),
+      .near_valid_o       (near_valid),
+      .near_req_o         (near_req),
+      .near_ready_i       (near_ready),
+      .move_wr_en_i       (move_wr_en),
+      .move_wr_idx_i      (move_wr_idx),
+      .move_wr_data_i     (move_wr_data),
+      .move_rd_en_i       (move_rd_en),
+      .move_rd_idx_i      (move_rd_idx),
+      .move_rd_data_o     (move_rd_data),
+      .slice_id_i         (SLICE),
+      .busy_o             (busy),
+      .far_forward_o      (far_forward)
+  );
+
+  // Model of one live MSHR
+  class mshr_model;
+    mshr_alloc_t op;
+    longint unsigned seq;
+    int unsigned far_lines[$];
+    int unsigned move_src[$];
+    int unsigned move_dst[$];
+    int unsigned fill_slot[SB_LINES];
+    bit [ROW_SLOTS-1:0] is_src;
+    bit [ROW_SLOTS-1:0] src_read;
+    int unsigned reads_done;
+    int unsigned writes_done;
+    int unsigned fills_done;
+    int unsigned fills_total;
+    int unsigned held;
+    int unsigned go_wait;
+    bit go;
+    bit ready_seen;
+    int unsigned expect_row[ROW_SLOTS];
+    bit [GROUPS-1:0] snap;
+    int unsigned snap_life[GROUPS];
+    longint unsigned blocked_until;
+  endclass
+
+  mshr_model mm[MSHRS];
+  bit live[MSHRS];
+  int unsigned row[TEST_SETS][ROW_SLOTS];
+
+  // Write-back groups: each holds one super-block
+  bit glive[GROUPS];
+  int unsigned glife[GROUPS];
+  logic [SB_ADDR_W-1:0] gsb[GROUPS];
+  int unsigned gtimer[GROUPS];
+
+  // Far side
+  bit frb_busy[FRB_ENTRIES];
+  int unsigned frb_mshr[FRB_ENTRIES];
+  int unsigned frb_line[FRB_ENTRIES];
+  int unsigned frb_token[FRB_ENTRIES];
+  int unsigned free_count;
+  longint unsigned fill_due[FRB_ENTRIES];
+  bit fill_pending[FRB_ENTRIES];
+  longint unsigned free_due[FRB_ENTRIES];
+  bit free_pending[FRB_ENTRIES];
+
+  // Move buffer side
+  int unsigned mv_state[MOVE_ENTRIES];
+  int unsigned mv_data[MOVE_ENTRIES];
+  int unsigned mv_owner[MOVE_ENTRIES];
+  int unsigned mv_move[MOVE_ENTRIES];
+  longint unsigned mv_due[MOVE_ENTRIES];
+
+  longint unsigned now = 0;
+  longint unsigned next_seq = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned retired = 0;
+  int unsigned allocated = 0;
+  int unsigned kind_count[4];
+  int unsigned far_reads = 0;
+  int unsigned near_ops = 0;
+  int unsigned cam_hits = 0;
+  int unsigned wb_waits = 0;
+  int unsigned min_free = FRB_ENTRIES;
+  logic [SB_ADDR_W-1:0] last_far_sb;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) $display("FAIL cycle %0d: %s", now, what);
+    end
+  endtask
+
+  function automatic int unsigned count_below(line_vec_t vec, int unsigned line);
+    int unsigned n;
+    n = 0;
+    for (int unsigned j = 0; j < line; j++) n += vec[j];
+    return n;
+  endfunction
+
+  function automatic int unsigned slot_of(mshr_alloc_t op, int unsigned line);
+    return (op.start + count_below(op.present, line)) % ROW_SLOTS;
+  endfunction
+
+  function automatic int unsigned far_token(logic [TAG_W-1:0] tag, int unsigned set,
+                                            int unsigned line);
+    return 32'h8000_0000 | (set << 24) | ((int'(tag) & 32'hfff) << 8) | line;
+  endfunction
+
+  function automatic logic [SB_ADDR_W-1:0] sb_of(logic [TAG_W-1:0] tag, logic [SET_W-1:0] set);
+    return {tag, set};
+  endfunction
+
+  function automatic line_vec_t random_lines(int unsigned pct);
+    line_vec_t vec;
+    for (int unsigned j = 0; j < SB_LINES; j++) vec[j] = $urandom_range(99) < pct;
+    return vec;
+  endfunction
+
+  // Build a random operation of the given kind
+  function automatic mshr_alloc_t random_op(op_kind_e kind);
+    mshr_alloc_t op;
+    int unsigned size;
+    int unsigned nb_size;
+    int unsigned span;
+    op = '0;
+    op.kind = kind;
+    op.set = SET_W'($urandom_range(TEST_SETS - 1));
+    op.tag = TAG_W'($urandom_range(TAG_POOL - 1));
+    op.start = SLOT_W'($urandom_range(ROW_SLOTS - 1));
+    op.present = random_lines($urandom_range(5, 60));
+    op.line = LINE_W'($urandom_range(SB_LINES - 1));
+    op.present[op.line] = 1'b1;
+    if (kind == OP_FILL) begin
+      op.fetch = op.present & random_lines($urandom_range(50, 100));
+      op.fetch[op.line] = $urandom_range(99) >= 20;
+    end else begin
+      op.fetch = '0;
+      op.fetch[op.line] = $urandom_range(99) >= 20;
+    end
+    if (kind == OP_RELOCATE) begin
+      size = 0;
+      for (int unsigned j = 0; j < SB_LINES; j++) size += op.present[j];
+      op.nb_tag = TAG_W'($urandom_range(TAG_POOL - 1));
+      if (op.nb_tag == op.tag) op.nb_tag = op.tag + TAG_W'(1);
+      op.nb_present = random_lines($urandom_range(3, 50));
+      op.nb_present[$urandom_range(SB_LINES-1)] = 1'b1;
+      nb_size = 0;
+      for (int unsigned j = 0; j < SB_LINES; j++) nb_size += op.nb_present[j];
+      op.nb_old_start = SLOT_W'(op.start + SLOT_W'(size) - SLOT_W'(1));
+      span = size - 1 + nb_size;
+      op.nb_new_start = SLOT_W
+          '(op.start + SLOT_W'(span) + SLOT_W'($urandom_range(ROW_SLOTS - span - 2 * nb_size)));
+    end
+    return op;
+  endfunction
+
+  // Record a newly accepted operation
+  task automatic add_mshr(int unsigned m, mshr_alloc_t op);
+    mshr_model   x;
+    int unsigned above;
+    int unsigned line_slot;
+    int unsigned nb_size;
+    x = new();
+    x.op = op;
+    x.seq = next_seq++;
+    if (op.fetch[op.line]) x.far_lines.push_back(op.line);
+    for (int unsigned j = 0; j < SB_LINES; j++) begin
+      if (op.fetch[j] && j != op.line) x.far_lines.push_back(j);
+    end
+    x.fills_total = x.far_lines.size();
+    for (int unsigned j = 0; j < SB_LINES; j++) x.fill_slot[j] = slot_of(op, j);
+    if (op.kind == OP_RELOCATE) begin
+      nb_size = 0;
+      for (int unsigned j = 0; j < SB_LINES; j++) nb_size += op.nb_present[j];
+      for (int unsigned k = 0; k < nb_size; k++) begin
+        x.move_src.push_back((op.nb_old_start + k) % ROW_SLOTS);
+        x.move_dst.push_back((op.nb_new_start + k) % ROW_SLOTS);
+      end
+    end
+    if (op.kind != OP_FILL) begin
+      above = 0;
+      for (int unsigned j = op.line + 1; j < SB_LINES; j++) above += op.present[j];
+      line_slot = slot_of(op, op.line);
+      for (int unsigned i = above; i >= 1; i--) begin
+        x.move_src.push_back((line_slot + i - 1) % ROW_SLOTS);
+        x.move_dst.push_back((line_slot + i) % ROW_SLOTS);
+      end
+    end
+    x.is_src = '0;
+    foreach (x.move_src[i]) x.is_src[x.move_src[i]] = 1'b1;
+    x.go_wait = $urandom_range(3);
+    // Count the first write-back query as blocked time, because the engine asks whenever any
+    // group is live at allocation
+    x.blocked_until = now;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      x.snap[g] = glive[g];
+      x.snap_life[g] = glife[g];
+    end
+    if (wb_blocked(x)) wb_waits++;
+    mm[m]   = x;
+    live[m] = 1'b1;
+    allocated++;
+    kind_count[op.kind]++;
+  endtask
+
+  // Expected row once the operation has finished
+  task automatic plan_row(mshr_model x);
+    int unsigned s;
+    s = int'(x.op.set);
+    for (int unsigned k = 0; k < ROW_SLOTS; k++) x.expect_row[k] = row[s][k];
+    foreach (x.move_src[i]) x.expect_row[x.move_dst[i]] = row[s][x.move_src[i]];
+    for (int unsigned j = 0; j < SB_LINES; j++) begin
+      if (x.op.fetch[j]) x.expect_row[x.fill_slot[j]] = far_token(x.op.tag, s, j);
+    end
+  endtask
+
+  function automatic bit pending(mshr_model x, logic [SB_ADDR_W-1:0] sb, int unsigned line);
+    bit own;
+    own = sb == sb_of(x.op.tag, x.op.set) && x.op.present[line] &&
+        (x.op.kind == OP_FILL || line >= x.op.line);
+    return own || (x.op.kind == OP_RELOCATE && sb == sb_of(
+        x.op.nb_tag, x.op.set
+    ) && x.op.nb_present[line]);
+  endfunction
+
+  function automatic bit wb_blocked(mshr_model x);
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (x.snap[g] && glive[g] && glife[g] == x.snap_life[g] && gsb[g] == sb_of(
+              x.op.tag, x.op.set
+          )) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Write-back engine answer
+  always_comb begin
+    wbq_busy = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (wbq_mask[g] && glive[g] && gsb[g] == wbq_sb) wbq_busy = 1'b1;
+    end
+    for (int g = 0; g < GROUPS; g++) grp_live[g] = glive[g];
+  end
+
+  int set_owner[TEST_SETS];
+
+  initial begin
+    int unsigned alloc_pct;
+    bit check_move_rd;
+    int unsigned move_rd_expect;
+    int unsigned move_rd_entry;
+    bit ins_taken;
+    bit [MSHRS-1:0] far_out_new_prev;
+    bit far_prev_valid;
+    bit far_prev_accept;
+    bit far_new;
+
+    void'($urandom(32'd2024));
+    mshr_valid = 1'b0;
+    mshr_alloc = '0;
+    cam_query_valid = 1'b0;
+    cam_query = '0;
+    hold_insert = 1'b0;
+    hold_insert_mshr = '0;
+    hold_release = 1'b0;
+    hold_release_mshr = '0;
+    chain_go = '0;
+    far_rd_ready = 1'b0;
+    far_fill_valid = 1'b0;
+    far_fill = '0;
+    near_ready = 1'b0;
+    move_wr_en = 1'b0;
+    move_wr_idx = '0;
+    move_wr_data = '0;
+    move_rd_en = 1'b0;
+    move_rd_idx = '0;
+    free_count = FRB_ENTRIES;
+    frb_free = (FRB_IDX_W + 1)'(FRB_ENTRIES);
+    check_move_rd = 1'b0;
+    move_rd_expect = 0;
+    move_rd_entry = 0;
+    far_prev_valid = 1'b0;
+    far_prev_accept = 1'b0;
+    for (int unsigned s = 0; s < TEST_SETS; s++) begin
+      set_owner[s] = -1;
+      for (int unsigned k = 0; k < ROW_SLOTS; k++) row[s][k] = (s << 16) | k;
+    end
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    $display("miss_engine: random operations of every kind until %0d have retired", TARGET_OPS);
+
+    while (retired < TARGET_OPS && now < MAX_CYCLES) begin
+      @(negedge clk);
+      now++;
+      alloc_pct = ((now / 3000) % 3 == 0) ? 60 : ((now / 3000) % 3 == 1) ? 15 : 5;
+
+      // Move-buffer read data from the previous cycle
+      if (check_move_rd) begin
+        check(
+            move_rd_data[31:0] == move_rd_expect, $sformatf(
+            "move entry %0d read %h, expected %h", move_rd_entry, move_rd_data[31:0], move_rd_expect
+            ));
+      end
+      check_move_rd = 1'b0;
+
+      // Groups come and go
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        if (glive[g]) begin
+          if (gtimer[g] == 0) glive[g] = 1'b0;
+          else gtimer[g]--;
+        end else if (gtimer[g] != 0) begin
+          gtimer[g]--;
+        end else if ($urandom_range(999) < 15) begin
+          glive[g] = 1'b1;
+          glife[g]++;
+          gsb[g] =
+              sb_of(TAG_W'($urandom_range(TAG_POOL - 1)), SET_W'($urandom_range(TEST_SETS - 1)));
+          gtimer[g] = $urandom_range(20, 400);
+        end
+      end
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (live[m] && wb_blocked(mm[m])) mm[m].blocked_until = now;
+      end
+
+      // Chain: the oldest live MSHR of a set gets go after a short delay
+      for (int unsigned s = 0; s < TEST_SETS; s++) begin
+        int head;
+        head = -1;
+        for (int unsigned m = 0; m < MSHRS; m++) begin
+          if (live[m] && int'(mm[m].op.set) == s && (head < 0 || mm[m].seq < mm[head].seq))
+            head = m;
+        end
+        if (head >= 0 && !mm[head].go) begin
+          if (mm[head].go_wait == 0) begin
+            mm[head].go  = 1'b1;
+            set_owner[s] = head;
+            plan_row(mm[head]);
+          end else begin
+            mm[head].go_wait--;
+          end
+        end
+      end
+      for (int unsigned m = 0; m < MSHRS; m++) chain_go[m] = live[m] && mm[m].go;
+
+      // Allocation, with the demanded request held in the same cycle
+      if (!mshr_valid && $urandom_range(99) < alloc_pct) begin
+        mshr_alloc = random_op(op_kind_e'($urandom_range(3)));
+        mshr_valid = 1'b1;
+      end
+      hold_insert = 1'b0;
+      if (mshr_valid && mshr_ready && $urandom_range(99) < 70) begin
+        hold_insert = 1'b1;
+        hold_insert_mshr = mshr_alloc_idx;
+      end else if ($urandom_range(99) < 8) begin
+        int unsigned m;
+        m = $urandom_range(MSHRS - 1);
+        if (live[m]) begin
+          hold_insert = 1'b1;
+          hold_insert_mshr = MSHR_W'(m);
+        end
+      end
+
+      // Hold queue releases on op_ready
+      hold_release = 1'b0;
+      if ($urandom_range(99) < 50) begin
+        int unsigned start;
+        start = $urandom_range(MSHRS - 1);
+        for (int unsigned k = 0; k < MSHRS; k++) begin
+          int unsigned m;
+          m = (start + k) % MSHRS;
+          if (!hold_release && live[m] && mm[m].held != 0 && op_ready[m]) begin
+            hold_release = 1'b1;
+            hold_release_mshr = MSHR_W'(m);
+          end
+        end
+      end
+
+      // CAM query, mostly on a live super-block
+      cam_query_valid = $urandom_range(99) < 60;
+      cam_query.sb =
+          sb_of(TAG_W'($urandom_range(TAG_POOL - 1)), SET_W'($urandom_range(TEST_SETS - 1)));
+      cam_query.line = LINE_W'($urandom_range(SB_LINES - 1));
+      begin
+        int unsigned m;
+        m = $urandom_range(MSHRS - 1);
+        if (live[m] && $urandom_range(99) < 70) begin
+          cam_query.sb = ($urandom_range(3) == 0 && mm[m].op.kind == OP_RELOCATE) ?
+              sb_of(mm[m].op.nb_tag, mm[m].op.set) : sb_of(mm[m].op.tag, mm[m].op.set);
+        end
+      end
+
+      // Far side: ready, one fill return, credit count
+      far_rd_ready   = $urandom_range(99) < 70;
+      far_fill_valid = 1'b0;
+      for (int unsigned f = 0; f < FRB_ENTRIES; f++) begin
+        if (!far_fill_valid && fill_pending[f] && fill_due[f] <= now) begin
+          far_fill_valid = 1'b1;
+          far_fill.mshr = MSHR_W'(frb_mshr[f]);
+          far_fill.line = LINE_W'(frb_line[f]);
+          far_fill.frb = FRB_IDX_W'(f);
+          far_fill.error = $urandom_range(99) < 3;
+          fill_pending[f] = 1'b0;
+        end
+      end
+      for (int unsigned f = 0; f < FRB_ENTRIES; f++) begin
+        if (free_pending[f] && free_due[f] <= now) begin
+          free_pending[f] = 1'b0;
+          frb_busy[f] = 1'b0;
+          free_count++;
+        end
+      end
+      frb_free   = (FRB_IDX_W + 1)'(free_count);
+
+      // Near side: ready, move data returns, move-buffer reads
+      near_ready = $urandom_range(99) < 70;
+      move_wr_en = 1'b0;
+      move_rd_en = 1'b0;
+      for (int unsigned e = 0; e < MOVE_ENTRIES; e++) begin
+        if (!move_wr_en && mv_state[e] == 1 && mv_due[e] <= now) begin
+          move_wr_en   = 1'b1;
+          move_wr_idx  = MOVE_IDX_W'(e);
+          move_wr_data = DATA_W'(mv_data[e]) | (DATA_W'($urandom) << 64);
+          mv_state[e]  = 2;
+        end
+        if (!move_rd_en && mv_state[e] == 3 && mv_due[e] <= now) begin
+          move_rd_en = 1'b1;
+          move_rd_idx = MOVE_IDX_W'(e);
+          check_move_rd = 1'b1;
+          move_rd_expect = mv_data[e];
+          move_rd_entry = e;
+          mv_state[e] = 0;
+        end
+      end
+      #1;
+
+      // Busy MSHRs match the model
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        check(busy[m] == live[m], $sformatf("MSHR %0d busy %0d, expected %0d", m, busy[m], live[m]
+              ));
+      end
+
+      // Check the CAM answer against the live operations
+      if (cam_query_valid) begin
+        int youngest;
+        youngest = -1;
+        for (int unsigned m = 0; m < MSHRS; m++) begin
+          if (live[m] && pending(
+                  mm[m], cam_query.sb, cam_query.line
+              ) && (youngest < 0 || mm[m].seq > mm[youngest].seq)) begin
+            youngest = m;
+          end
+        end
+        check(cam_result.hit == (youngest >= 0), $sformatf(
+              "CAM hit %0d, expected %0d", cam_result.hit, youngest >= 0));
+        if (youngest >= 0) begin
+          check(cam_result.mshr == MSHR_W'(youngest), $sformatf(
+                "CAM names MSHR %0d, expected %0d", cam_result.mshr, youngest));
+          cam_hits++;
+        end
+      end
+
+      // op_ready only once every near operation was taken
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (live[m] && op_ready[m] && !mm[m].ready_seen) begin
+          mshr_model x;
+          x = mm[m];
+          x.ready_seen = 1'b1;
+          check(
+              x.go && x.reads_done == x.move_src.size() && x.writes_done == x.move_src.size() &&
+                x.fills_done == x.fills_total,
+              $sformatf("MSHR %0d op_ready too early", m));
+        end
+        check(live[m] || op_ready[m], $sformatf("free MSHR %0d without op_ready", m));
+      end
+
+      // Retirement
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (chain_done[m]) begin
+          check(live[m], $sformatf("MSHR %0d retired while free", m));
+          if (live[m]) begin
+            mshr_model x;
+            x = mm[m];
+            check(x.ready_seen && op_ready[m], $sformatf("MSHR %0d retired without op_ready", m));
+            check(x.held == 0 && !(hold_insert && hold_insert_mshr == MSHR_W'(m)), $sformatf(
+                  "MSHR %0d retired with %0d held", m, x.held));
+            check(
+                x.reads_done == x.move_src.size() && x.writes_done == x.move_src.size() &&
+                  x.fills_done == x.fills_total && x.far_lines.size() == 0,
+                $sformatf("MSHR %0d retired with work left", m));
+            begin
+              int bad;
+              bad = -1;
+              for (int unsigned k = 0; k < ROW_SLOTS; k++) begin
+                if (bad < 0 && row[x.op.set[1:0]][k] != x.expect_row[k]) bad = k;
+              end
+              check(bad < 0, $sformatf(
+                    "MSHR %0d kind %0d set %0d slot %0d holds %h, expected %h",
+                    m,
+                    x.op.kind,
+                    x.op.set,
+                    bad,
+                    row[x.op.set[1:0]][bad],
+                    x.expect_row[bad]
+                    ));
+            end
+            live[m] = 1'b0;
+            set_owner[x.op.set] = -1;
+            retired++;
+          end
+        end
+      end
+
+      // Hold bookkeeping
+      if (hold_insert && live[hold_insert_mshr]) mm[hold_insert_mshr].held++;
+      if (hold_release) mm[hold_release_mshr].held--;
+
+      // Far reads: order within an MSHR, oldest MSHR first, interlock, credits
+      far_new = far_rd_valid && (!far_prev_valid || far_prev_accept);
+      if (far_new) begin
+        int unsigned m;
+        m = far_rd.mshr;
+        for (int unsigned o = 0; o < MSHRS; o++) begin
+          if (live[m] && live[o] && o != m && mm[o].seq < mm[m].seq && mm[o].far_lines.size() != 0) begin
+            check(mm[o].blocked_until + WB_LAG >= now, $sformatf(
+                  "far read of MSHR %0d ahead of older MSHR %0d, blocked until cycle %0d",
+                  m,
+                  o,
+                  mm[o].blocked_until
+                  ));
+          end
+        end
+      end
+      if (far_rd_valid && far_rd_ready) begin
+        int unsigned m;
+        m = far_rd.mshr;
+        far_reads++;
+        check(live[m], $sformatf("far read for free MSHR %0d", m));
+        check(free_count != 0, "far read without a free FRB entry");
+        if (live[m] && free_count != 0) begin
+          mshr_model   x;
+          int unsigned f;
+          x = mm[m];
+          check(!wb_blocked(x), $sformatf("far read of MSHR %0d before an older group retired", m));
+          check(x.far_lines.size() != 0 && far_rd.line == LINE_W'(x.far_lines[0]), $sformatf(
+                "MSHR %0d far read of line %0d out of order", m, far_rd.line));
+          check(far_rd.line_addr == {x.op.tag, x.op.set, SLICE, far_rd.line}, $sformatf(
+                "far address %h is wrong", far_rd.line_addr));
+          if (x.far_lines.size() != 0) void'(x.far_lines.pop_front());
+          f = $urandom_range(FRB_ENTRIES - 1);
+          while (frb_busy[f]) f = (f + 1) % FRB_ENTRIES;
+          frb_busy[f] = 1'b1;
+          frb_mshr[f] = m;
+          frb_line[f] = far_rd.line;
+          frb_token[f] = far_token(x.op.tag, x.op.set, far_rd.line);
+          fill_due[f] = now + $urandom_range(4, 60);
+          fill_pending[f] = 1'b1;
+          free_count--;
+          if (free_count < min_free) min_free = free_count;
+        end
+      end
+      far_prev_valid  = far_rd_valid;
+      far_prev_accept = far_rd_valid && far_rd_ready;
+
+      // Near operations
+      if (near_valid && near_ready) begin
+        int owner;
+        int unsigned s;
+        near_ops++;
+        s = near_req.set;
+        owner = (s < TEST_SETS) ? set_owner[s] : -1;
+        check(owner >= 0, $sformatf("near operation on set %0d without go", s));
+        if (owner >= 0) begin
+          mshr_model   x;
+          int unsigned slot;
+          int unsigned e;
+          x = mm[owner];
+          slot = near_req.slot;
+          e = near_req.index;
+          if (!near_req.write) begin
+            check(near_req.buffer == NBUF_MOVE && e < MOVE_ENTRIES && mv_state[e%MOVE_ENTRIES] == 0,
+                  "move read into a busy entry");
+            check(x.reads_done < x.move_src.size() && slot == x.move_src[x.reads_done], $sformatf(
+                  "MSHR %0d move read %0d of slot %0d out of order", owner, x.reads_done, slot));
+            e = e % MOVE_ENTRIES;
+            mv_state[e] = 1;
+            mv_data[e] = row[s][slot];
+            mv_owner[e] = owner;
+            mv_move[e] = x.reads_done;
+            mv_due[e] = now + $urandom_range(1, 30);
+            x.src_read[slot] = 1'b1;
+            x.reads_done++;
+          end else if (near_req.buffer == NBUF_MOVE) begin
+            e = e % MOVE_ENTRIES;
+            check(mv_state[e] == 2 && mv_owner[e] == owner, $sformatf(
+                  "move write from entry %0d before its data", e));
+            check(slot == x.move_dst[mv_move[e]], $sformatf(
+                  "move write to slot %0d, expected %0d", slot, x.move_dst[mv_move[e]]));
+            check(!x.is_src[slot] || x.src_read[slot], $sformatf(
+                  "slot %0d written before it was read", slot));
+            row[s][slot] = mv_data[e];
+            mv_state[e] = 3;
+            mv_due[e] = now + $urandom_range(0, 6);
+            x.writes_done++;
+          end else begin
+            check(near_req.buffer == NBUF_FRB && e < FRB_ENTRIES, "fill from a bad buffer");
+            e = e % FRB_ENTRIES;
+            check(frb_busy[e] && !fill_pending[e] && !free_pending[e] && frb_mshr[e] == owner,
+                  $sformatf("fill from FRB entry %0d that is not ours", e));
+            check(slot == x.fill_slot[frb_line[e]], $sformatf(
+                  "fill of line %0d to slot %0d", frb_line[e], slot));
+            check(!x.is_src[slot] || x.src_read[slot], $sformatf(
+                  "slot %0d filled before it was read", slot));
+            row[s][slot] = frb_token[e];
+            free_pending[e] = 1'b1;
+            free_due[e] = now + $urandom_range(1, 5);
+            x.fills_done++;
+          end
+        end
+      end
+
+      // Accepted allocation
+      ins_taken = mshr_valid && mshr_ready;
+      if (ins_taken) begin
+        check(!live[mshr_alloc_idx], $sformatf("allocation into live MSHR %0d", mshr_alloc_idx));
+        check(chain_alloc && chain_idx == mshr_alloc_idx && chain_set == mshr_alloc.set,
+              "chain allocation does not match");
+        add_mshr(mshr_alloc_idx, mshr_alloc);
+        if (hold_insert && hold_insert_mshr == mshr_alloc_idx) mm[mshr_alloc_idx].held++;
+      end
+      check(far_forward == 1'b0, "far_forward without forwarding");
+
+      @(posedge clk);
+      #1;
+      if (ins_taken) mshr_valid = 1'b0;
+
+      if (now % 20000 == 0) begin
+        $display(
+            "miss_engine: cycle %0d, %0d allocated, %0d retired, %0d far reads, %0d near ops, %0d checks failed",
+            now, allocated, retired, far_reads, near_ops, failed);
+      end
+    end
+
+    check(retired >= TARGET_OPS, $sformatf("only %0d operations retired in %0d cycles", retired, now
+          ));
+    for (int unsigned k = 0; k < 4; k++) begin
+      check(kind_count[k] > 50, $sformatf("too few operations of kind %0d", k));
+    end
+    check(cam_hits > 1000, "too few CAM hits");
+    check(wb_waits > 20, "too few MSHRs waited on a write-back group");
+    check(min_free + 2 * SB_LINES < FRB_ENTRIES,
+          "the FRB never came within two super-blocks of full");
+    $display("miss_engine: %0d fills, %0d grows, %0d relocations, %0d neighbour evictions",
+             kind_count[0], kind_count[1], kind_count[2], kind_count[3]);
+    $display("miss_engine: %0d retired, %0d far reads, %0d near operations, %0d CAM hits", retired,
+             far_reads, near_ops, cam_hits);
+    $display("miss_engine: %0d MSHRs waited on a group, fewest free FRB entries %0d", wb_waits,
+             min_free);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "miss_engine failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,306 @@
+// Miss engine
+
+`include "plc_assert.svh"
+
+module plc_miss_engine
+  import plc_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         mshr_valid_i,
+    input  mshr_alloc_t                  mshr_alloc_i,
+    output logic                         mshr_ready_o,
+    output logic        [    MSHR_W-1:0] mshr_alloc_idx_o,
+    input  logic                         cam_query_valid_i,
+    input  cam_query_t                   cam_query_i,
+    output cam_result_t                  cam_result_o,
+    input  logic                         hold_insert_i,
+    input  logic        [    MSHR_W-1:0] hold_insert_mshr_i,
+    input  logic                         hold_pend_i,
+    input  logic        [    MSHR_W-1:0] hold_pend_mshr_i,
+    input  logic                         hold_release_i,
+    input  logic        [    MSHR_W-1:0] hold_release_mshr_i,
+    output logic        [     MSHRS-1:0] op_ready_o,
+    output logic                         chain_mshr_alloc_o,
+    output logic        [    MSHR_W-1:0] chain_mshr_idx_o,
+    output logic        [     SET_W-1:0] chain_set_o,
+    input  logic        [     MSHRS-1:0] chain_mshr_go_i,
+    output logic        [     MSHRS-1:0] chain_mshr_done_o,
+    input  logic        [    GROUPS-1:0] grp_live_i,
+    output logic                         wbq_valid_o,
+    output logic        [ SB_ADDR_W-1:0] wbq_sb_o,
+    output logic        [    GROUPS-1:0] wbq_mask_o,
+    input  logic                         wbq_busy_i,
+    input  logic        [   FRB_IDX_W:0] frb_free_i,
+    output logic                         far_rd_valid_o,
+    output far_rd_req_t                  far_rd_o,
+    input  logic                         far_rd_ready_i,
+    input  logic                         far_fill_valid_i,
+    input  far_fill_t                    far_fill_i,
+    output logic                         near_valid_o,
+    output near_req_t                    near_req_o,
+    input  logic                         near_ready_i,
+    input  logic                         move_wr_en_i,
+    input  logic        [MOVE_IDX_W-1:0] move_wr_idx_i,
+    input  logic        [    DATA_W-1:0] move_wr_data_i,
+    input  logic                         move_rd_en_i,
+    input  logic        [MOVE_IDX_W-1:0] move_rd_idx_i,
+    output logic        [    DATA_W-1:0] move_rd_data_o,
+    input  logic        [   SLICE_W-1:0] slice_id_i,
+    output logic        [     MSHRS-1:0] busy_o,
+    output logic                         far_forward_o
+);
+
+  logic [MSHRS-1:0] busy_q;
+  logic [MSHRS-1:0] op_ready_q;
+  logic [MSHRS-1:0][MSHRS-1:0] older_q;
+  mshr_alloc_t [MSHRS-1:0] op_q;
+  logic [MSHRS-1:0] retire;
+
+  // Allocate the lowest free MSHR
+  logic alloc;
+  logic [MSHR_W-1:0] alloc_idx;
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (!busy_q[m]) alloc_idx = MSHR_W'(m);
+    end
+  end
+
+  assign mshr_ready_o = !(&busy_q);
+  assign mshr_alloc_idx_o = alloc_idx;
+  assign alloc = mshr_valid_i && mshr_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) op_q[alloc_idx] <= mshr_alloc_i;
+  end
+
+  // Track age, with bit j of row m set when MSHR j is older than MSHR m
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (alloc) begin
+      for (int m = 0; m < MSHRS; m++) begin
+        older_q[m][alloc_idx] <= 1'b0;
+      end
+      older_q[alloc_idx] <= busy_q;
+    end
+  end
+
+  // Look up pending lines
+  logic [MSHRS-1:0] cam_hit;
+
+  plc_hazard_cam u_cam (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (alloc),
+      .alloc_idx_i  (alloc_idx),
+      .alloc_op_i   (mshr_alloc_i),
+      .live_i       (busy_q),
+      .older_i      (older_q),
+      .query_valid_i(cam_query_valid_i),
+      .query_i      (cam_query_i),
+      .result_o     (cam_result_o),
+      .hit_o        (cam_hit)
+  );
+
+  // Count lines of a new operation
+  logic setup_valid;
+  logic [MSHR_W-1:0] setup_idx;
+  logic [COUNT_W-1:0] fetch_count;
+  logic [COUNT_W-1:0] reloc_count;
+  logic [COUNT_W-1:0] shift_count;
+  logic [SLOT_W-1:0] shift_top;
+
+  plc_mshr_setup u_setup (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (alloc),
+      .alloc_idx_i  (alloc_idx),
+      .alloc_op_i   (mshr_alloc_i),
+      .done_o       (setup_valid),
+      .done_idx_o   (setup_idx),
+      .fetch_count_o(fetch_count),
+      .reloc_count_o(reloc_count),
+      .shift_count_o(shift_count),
+      .shift_top_o  (shift_top)
+  );
+
+  // Issue far reads
+  logic [MSHRS-1:0] wb_wait;
+
+  plc_mshr_far u_far (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (alloc),
+      .alloc_idx_i   (alloc_idx),
+      .alloc_op_i    (mshr_alloc_i),
+      .live_i        (busy_q),
+      .older_i       (older_q),
+      .op_i          (op_q),
+      .count_valid_i (setup_valid),
+      .count_idx_i   (setup_idx),
+      .fetch_count_i (fetch_count),
+      .grp_live_i    (grp_live_i),
+      .wbq_valid_o   (wbq_valid_o),
+      .wbq_sb_o      (wbq_sb_o),
+      .wbq_mask_o    (wbq_mask_o),
+      .wbq_busy_i    (wbq_busy_i),
+      .frb_free_i    (frb_free_i),
+      .far_rd_valid_o(far_rd_valid_o),
+      .far_rd_o      (far_rd_o),
+      .far_rd_ready_i(far_rd_ready_i),
+      .slice_id_i    (slice_id_i),
+      .wb_wait_o     (wb_wait)
+  );
+
+  // Park returned fills
+  logic [MSHRS-1:0] fill_ok;
+  logic cand_valid;
+  logic [MSHR_W-1:0] cand_mshr;
+  logic [FRB_IDX_W-1:0] cand_frb;
+  logic [SLOT_W-1:0] cand_slot;
+  logic cand_take;
+
+  plc_mshr_fill u_fill (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .op_i            (op_q),
+      .live_i          (busy_q),
+      .far_fill_valid_i(far_fill_valid_i),
+      .far_fill_i      (far_fill_i),
+      .fill_ok_i       (fill_ok),
+      .take_i          (cand_take),
+      .cand_valid_o    (cand_valid),
+      .cand_mshr_o     (cand_mshr),
+      .cand_frb_o      (cand_frb),
+      .cand_slot_o     (cand_slot)
+  );
+
+  // Hand near operations
+  logic [MSHRS-1:0] go;
+  logic [MSHRS-1:0] near_idle;
+
+  assign go = chain_mshr_go_i & busy_q;
+
+  plc_mshr_near u_near (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (alloc),
+      .alloc_idx_i  (alloc_idx),
+      .op_i         (op_q),
+      .go_i         (go),
+      .setup_valid_i(setup_valid),
+      .setup_idx_i  (setup_idx),
+      .fetch_count_i(fetch_count),
+      .reloc_count_i(reloc_count),
+      .shift_count_i(shift_count),
+      .shift_top_i  (shift_top),
+      .cand_valid_i (cand_valid),
+      .cand_mshr_i  (cand_mshr),
+      .cand_frb_i   (cand_frb),
+      .cand_slot_i  (cand_slot),
+      .cand_take_o  (cand_take),
+      .fill_ok_o    (fill_ok),
+      .idle_o       (near_idle),
+      .move_wr_en_i (move_wr_en_i),
+      .move_wr_idx_i(move_wr_idx_i),
+      .move_rd_en_i (move_rd_en_i),
+      .move_rd_idx_i(move_rd_idx_i),
+      .near_valid_o (near_valid_o),
+      .near_req_o   (near_req_o),
+      .near_ready_i (near_ready_i)
+  );
+
+  // Store moved lines
+  plc_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(MOVE_ENTRIES)
+  ) u_move_buf (
+      .clk_i    (clk_i),
+      .wr_en_i  (move_wr_en_i),
+      .wr_addr_i(move_wr_idx_i),
+      .wr_data_i(move_wr_data_i),
+      .rd_en_i  (move_rd_en_i),
+      .rd_addr_i(move_rd_idx_i),
+      .rd_data_o(move_rd_data_o)
+  );
+
+  // Count held requests per MSHR
+  logic [MSHRS-1:0][HOLD_IDX_W:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        held_q[m] <= held_q[m] +
+            (HOLD_IDX_W + 1)'(hold_insert_i && hold_insert_mshr_i == MSHR_W'(m)) -
+            (HOLD_IDX_W + 1)'(hold_release_i && hold_release_mshr_i == MSHR_W'(m));
+      end
+    end
+  end
+
+  // A query hit reaches the hold queue a cycle later, so it holds off retirement for two cycles
+  logic [MSHRS-1:0] cam_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cam_hit_q <= '0;
+    end else begin
+      cam_hit_q <= cam_hit;
+    end
+  end
+
+  // Retire idle MSHRs
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      retire[m] = busy_q[m] && op_ready_q[m] && held_q[m] == '0 &&
+          !(hold_insert_i && hold_insert_mshr_i == MSHR_W'(m)) &&
+          !(hold_pend_i && hold_pend_mshr_i == MSHR_W'(m)) && !cam_hit[m] && !cam_hit_q[m];
+    end
+  end
+
+  // A free MSHR reports op_ready so that a late insert on it drains at once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      op_ready_q <= '1;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (alloc && alloc_idx == MSHR_W'(m)) begin
+          busy_q[m] <= 1'b1;
+          op_ready_q[m] <= 1'b0;
+        end else if (retire[m]) begin
+          busy_q[m] <= 1'b0;
+          op_ready_q[m] <= 1'b1;
+        end else if (busy_q[m]) begin
+          op_ready_q[m] <= near_idle[m] && go[m] && !wb_wait[m];
+        end
+      end
+    end
+  end
+
+  assign op_ready_o = op_ready_q;
+  assign busy_o = busy_q;
+
+  // Report to the set chain
+  assign chain_mshr_alloc_o = alloc;
+  assign chain_mshr_idx_o = alloc_idx;
+  assign chain_set_o = mshr_alloc_i.set;
+  assign chain_mshr_done_o = retire;
+
+  assign far_forward_o = 1'b0;
+
+  // Check interfaces
+  `PLC_ASSERT(a_alloc_stable, mshr_valid_i && !mshr_ready_o |=> mshr_valid_i && $stable
+                              (mshr_alloc_i))
+  `PLC_ASSERT(a_release_held, hold_release_i |-> held_q[hold_release_mshr_i] != '0)
+  `PLC_ASSERT(a_held_range,
+              hold_insert_i |-> held_q[hold_insert_mshr_i] < (HOLD_IDX_W + 1)'(HOLD_ENTRIES))
+  `PLC_ASSERT(a_go_only_live, (chain_mshr_go_i & ~busy_q) == '0)
+  `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
+  `PLC_ASSERT(a_move_rd_data, move_rd_en_i |-> !move_wr_en_i || move_wr_idx_i != move_rd_idx_i)
+
+endmodule
