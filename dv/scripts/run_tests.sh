@@ -95,16 +95,18 @@ run_unit() {
   done
 }
 
-# Top-level regression list: test seed [defines]
+# Top-level regression list: test seed defines run-arguments ("-" for none)
 run_top() {
   local list=dv/tests/cases/regression.txt
   [ -f "$list" ] || { echo "FAIL  top (no $list)"; failed=$((failed + 1)); failures+=("top"); return; }
-  local built=" " test seed defs tag dir
-  while read -r test seed defs; do
+  local built=" " test seed defs args tag dir
+  while read -r test seed defs args; do
     case "$test" in ''|'#'*) continue ;; esac
+    [ "$defs" = "-" ] && defs=""
+    [ "$args" = "-" ] && args=""
     tag=$(echo "top $defs" | tr -c 'A-Za-z0-9\n' '_' | sed 's/__*/_/g; s/_$//')
     dir=$build/$tag
-    if [[ "$built" != *" $tag "* ]]; then
+    if [[ "$built" != *" $tag "* && "$built" != *" $tag:failed "* ]]; then
       # shellcheck disable=SC2086
       if build_bin "$tag" tb_top "$dir" -f dv/tb/tb.f $defs; then
         built="$built$tag "
@@ -115,10 +117,10 @@ run_top() {
     if [[ "$built" == *" $tag:failed "* ]]; then
       continue
     fi
-    echo "run:   $test seed $seed $defs"
-    "$dir/Vtb_top" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-      > "$logs/${test}_${seed}_$tag.log" 2>&1
-    record "${test} seed $seed${defs:+ $defs}" $? "$logs/${test}_${seed}_$tag.log" "$test"
+    echo "run:   $test seed $seed ${defs:-default}"
+    # shellcheck disable=SC2086
+    "$dir/Vtb_top" +test="$test" +seed="$seed" $args > "$logs/${test}_${seed}_$tag.log" 2>&1
+    record "$test seed $seed ${defs:-default}" $? "$logs/${test}_${seed}_$tag.log" "$test"
   done < "$list"
 }
 
