@@ -128,8 +128,17 @@ module plc_csr
   logic                             cmd_invalidate;
   logic                             cmd_ok;
 
-  assign setup = apb_psel_i && !apb_penable_i;
-  assign access = apb_psel_i && apb_penable_i;
+  // Capture late when the setup phase fell inside reset, so no transfer completes unseen
+  logic captured_q;
+
+  assign setup = apb_psel_i && (!apb_penable_i || !captured_q);
+  assign access = apb_psel_i && apb_penable_i && captured_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) captured_q <= 1'b0;
+    else if (apb_pready_o) captured_q <= 1'b0;
+    else if (setup) captured_q <= 1'b1;
+  end
   assign cmd_flush = apb_pwdata_i[0];
   assign cmd_invalidate = apb_pwdata_i[1];
   assign cmd_ok = cmd_flush ^ cmd_invalidate;
