@@ -1,0 +1,90 @@
+// Top-level tests
+
+package tb_test_pkg;
+
+  import plc_pkg::*;
+  import tb_pkg::*;
+
+  `include "tb_test_base.svh"
+  `include "tb_traffic.svh"
+  `include "tb_tests_basic.svh"
+  `include "tb_tests_review.svh"
+
+  // Select a test by name
+  function automatic tb_test create_test(string name, tb_env env);
+    tb_test test;
+    case (name)
+      "smoke": begin
+        tb_smoke_test t = new(name, env);
+        test = t;
+      end
+      "hit_stream": begin
+        tb_hit_stream_test t = new(name, env);
+        test = t;
+      end
+      "miss_stream": begin
+        tb_miss_stream_test t = new(name, env);
+        test = t;
+      end
+      "random": begin
+        tb_random_test t = new(name, env);
+        test = t;
+      end
+      "backpressure": begin
+        tb_backpressure_test t = new(name, env);
+        test = t;
+      end
+      "reset": begin
+        tb_reset_test t = new(name, env);
+        test = t;
+      end
+      "illegal": begin
+        tb_illegal_test t = new(name, env);
+        test = t;
+      end
+      "flush": begin
+        tb_flush_test t = new(name, env);
+        test = t;
+      end
+      "r1_two_ops_one_line": begin
+        tb_r1_test t = new(name, env);
+        test = t;
+      end
+      "r2_merge_flush": begin
+        tb_r2_test t = new(name, env);
+        test = t;
+      end
+      "r3_own_victim": begin
+        tb_r3_test t = new(name, env);
+        test = t;
+      end
+      "r4_two_records": begin
+        tb_r4_test t = new(name, env);
+        test = t;
+      end
+      "r5_flush_busy": begin
+        tb_r5_test t = new(name, env);
+        test = t;
+      end
+      "r11_raw": begin
+        tb_r11_test t = new(name, env);
+        test = t;
+      end
+      "c1_overtake": begin
+        tb_c1_test t = new(name, env);
+        test = t;
+      end
+      "c2_rready_low": begin
+        tb_c2_test t = new(name, env);
+        test = t;
+      end
+      "c3_frb_deadlock": begin
+        tb_c3_test t = new(name, env);
+        test = t;
+      end
+      default: test = null;
+    endcase
+    return test;
+  endfunction
+
+endpackage
