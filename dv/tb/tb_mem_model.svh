@@ -178,7 +178,7 @@ class tb_mem_model;
     vif.rresp = 2'b00;
     vif.rlast = r_current != null;
 
-    // Complete a due write; its data lands in memory when B is presented
+    // Complete a due write, whose data lands in memory when B is presented
     if (b_current == null) begin
       ready.delete();
       foreach (writes[i]) if (writes[i].due <= cycle) ready.push_back(i);

@@ -454,7 +454,7 @@ class tb_scoreboard;
     open_requests--;
   endfunction
 
-  // APB completion: markers, maintenance registers, busy
+  // APB markers, maintenance range and busy
   function bit is_marker(bit [11:0] addr);
     return addr == 12'h008 || addr == 12'h00C || addr == 12'h010 || addr == 12'h014 ||
         addr == 12'h060;

@@ -45,13 +45,6 @@ class tb_test;
     return lines(0, SB_LINES - 1);
   endfunction
 
-  // Super-block miss with a chosen footprint and a fresh predictor key
-  task miss(int tag, int set, int line, bit [63:0] footprint, bit write, int id);
-    env.set_default_fp(footprint);
-    if (write) void'(env.write(env.addr_of(tag, set, line), id, env.fresh_hint(), rng.line(), '1));
-    else void'(env.read(env.addr_of(tag, set, line), id, env.fresh_hint()));
-  endtask
-
   // Issue one request and wait until it is accepted, to fix the order
   task send_read(int tag, int set, int line, int id);
     int count;
