@@ -1,0 +1,195 @@
+==========================
+Porgy-LLC Mutation Testing
+==========================
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults in the RTL of the
+units. Each one is a deliberate test bug. It is applied only to a copy of the design in the
+build folder and never to ``rtl/``, and no switch in the product selects it. A mutant is
+run against the one test that should catch it, and you learn from the outcome whether that
+test can see a fault on the line.
+
+Running the table
+=================
+
+Run every row, or one row by its id::
+
+   make mutants
+   bash dv/mutants/run.sh m07
+
+For each row the script copies ``rtl/`` to ``build/mutants/<id>/``, checks that the old
+text is still at the given line, and writes the new text into the copy. It then rewrites
+the test's file lists to point at the copy, builds the test with Verilator and runs it.
+The build is rejected if it read any file from ``rtl/`` or did not read the mutated file.
+Before the mutants, every test that a selected row needs is built and run once without a
+fault. A test that does not pass then leaves its rows unrun, and its cycle count sets the
+watchdog.
+
+A watchdog module is bound into the testbench top. It stops a mutant at twice the
+unmutated cycle count plus 10,000 cycles, and that stop counts as a kill. A run that is
+still going after ``MUTANT_TIMEOUT`` seconds of wall-clock time (600 by default) is cut off
+and is not a kill. ``JOBS`` (2 by default) sets how many builds and runs go in parallel.
+Each build uses one core. You can check that every row's line is still in place, without
+building anything, with ``bash dv/mutants/run.sh --check``.
+
+The script prints one line per mutant and ends with ``N passed, N failed``. It exits with
+an error when any row counts as failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Outcome
+     - Counted as
+   * - killed (test failed, assertion or cycle watchdog)
+     - passed
+   * - survived
+     - failed, unless the row is waived
+   * - build error
+     - failed, and the row leaves the table
+   * - line gone
+     - failed, and the row leaves the table
+   * - time-out
+     - failed, because it is not a kill
+   * - not run: test not passing yet
+     - not counted
+   * - not run: top-level tests not passing yet
+     - not counted
+
+Rows whose test is the top-level testbench are not run until the file
+``dv/mutants/top_ready`` exists. It is added when the top-level tests pass. The script
+says so in its first line while the file is missing.
+
+Survivors
+---------
+
+A surviving mutant gets a new or stronger test, or it is shown equivalent to the design
+with eqy or mcy. At most two rows may be waived. A waiver is a line in
+``dv/mutants/waivers.tsv`` with the row id and the reason, separated by a tab. The script
+fails when the file lists more than two.
+
+Drawing the table
+=================
+
+``dv/mutants/draw.sh`` wrote the table once, and it refuses to run while the table exists.
+The table is committed before any row is run. A row leaves it only when it does not build
+or its line is gone. A later draw is written to a separate file under a new seed
+(``TABLE=<file> SEED=<seed> bash dv/mutants/draw.sh``), and its rows are appended to the
+table with new ids.
+
+Lines are drawn from every unit's RTL file. The package, the RAM wrappers and the reset
+synchronizer are left out. A line can be drawn when at least one operator changes it.
+Comments, blank lines, declarations, assertion macros, the module header with its ports,
+instance connections and the reset condition are never drawn.
+
+Each candidate line falls into one of two classes:
+
+* control, for a line with an ``if`` condition, a right-hand side built from logic or
+  comparison operators, or a target named as a handshake, state or enable (valid, ready,
+  fire, state, busy, pending, live, stall, grant, hit, found, full, empty, done, wait,
+  en, enable, load, go, start, ack, pop, push, retire, accept, clear, irq)
+* data, for every other line (datapath, slot and address arithmetic, muxes)
+
+The script shuffles each class with ``shuf``, fed by an AES counter stream from
+``openssl`` under the seed ``porgy-llc-mutants-1``, and takes 15 lines from each. The same
+seed on the same RTL gives the same draw. The 30 lines are then numbered in file order.
+
+Operators
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operator
+     - Change
+   * - invert
+     - Wraps a control condition or logic right-hand side in ``!( )``
+   * - and-or
+     - Swaps the first ``&&`` and ``||``
+   * - eq-ne
+     - Swaps the first ``==`` and ``!=``
+   * - lt-le
+     - Swaps the first ``<`` and ``<=``, or ``>`` and ``>=``
+   * - plus-minus
+     - Swaps the first binary ``+`` and ``-``
+   * - const-plus-one
+     - Adds one to the first plain decimal constant
+   * - flip-bit
+     - Flips the first ``1'b0``, ``1'b1``, ``'0`` or ``'1``
+   * - drop-term
+     - Removes the last operand of an ``&&``, ``||``, ``&`` or ``|`` chain
+   * - swap-arms
+     - Swaps the two arms of a ``? :`` mux
+   * - stuck-0, stuck-1
+     - Replaces the whole right-hand side or condition with all zeros or all ones
+
+Width casts and part-select bounds are never changed. A stuck-at is not applied to a
+constant or to an enum-typed target, because Verilator rejects the implicit conversion.
+
+The operators in the first nine rows of the table that change a line are kept in table
+order, and row *n* takes the one at position (*n* - 1) modulo their count. When none of
+them changes the line, it is stuck at 0 on odd rows and at 1 on even rows. The operators
+live in ``dv/mutants/mutate.pl``.
+
+Table columns
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Contents
+   * - id
+     - Row name (``m01`` to ``m30``)
+   * - unit
+     - Module whose file holds the line
+   * - file
+     - RTL file, relative to the repository root
+   * - line
+     - Line number in that file
+   * - class
+     - control or data
+   * - operator
+     - Operator applied
+   * - old
+     - The exact line as drawn
+   * - new
+     - The line that replaces it in the copy
+   * - test
+     - Unit testbench folder, or ``dv/tb`` with its run arguments for the top level
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Modules
+     - Test
+   * - plc_front_end
+     - ``dv/unit/front_end``
+   * - plc_resp_sched, plc_resp_order
+     - ``dv/unit/resp_sched``
+   * - plc_csr
+     - ``dv/unit/csr``
+   * - plc_victim_sel, plc_vsel_*
+     - ``dv/unit/victim_sel``
+   * - plc_predictor
+     - ``dv/unit/predictor``
+   * - plc_miss_engine, plc_hazard_cam, plc_mshr_*
+     - ``dv/unit/miss_engine``
+   * - plc_hold_queue
+     - ``dv/unit/hold_queue``
+   * - plc_set_chain
+     - ``dv/unit/set_chain``
+   * - plc_near_sched
+     - ``dv/unit/near_sched``
+   * - plc_tag_*, plc_wb_engine, plc_far_sched, plc_slice
+     - ``dv/tb +test=random +seed=1``
+
+Results
+=======
+
+The committed table has not been run yet.
