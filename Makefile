@@ -2,6 +2,8 @@
 
 BUILD   ?= build
 JOBS    ?= 2
+PAR     ?= 2
+export BUILD JOBS PAR
 VERILATOR ?= verilator
 SLANG   ?= slang
 YOSYS   ?= yosys
@@ -17,9 +19,7 @@ DEFS_sb32    := +define+PLC_SB_LINES=32
 DEFS_small   := +define+PLC_SETS=64 +define+PLC_TAGS=16 +define+PLC_SB_LINES=32
 SLANG_DEFS = $(subst +define+,-D,$(DEFS_$(1)))
 
-VL_SIM_FLAGS := --binary --assert --timing -Wno-fatal -j $(JOBS) -CFLAGS -O1
-
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-ref elab model synth clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-ref elab model mutants synth clean
 
 all: lint test elab
 
@@ -57,6 +57,10 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 	@echo "elab: passed"
+
+# Mutant table against the unit and top-level tests
+mutants:
+	@bash dv/mutants/run.sh
 
 # Murphi ordering models (outside CI)
 model:

@@ -16,8 +16,9 @@ Run every row, or one row by its id::
    make mutants
    bash dv/mutants/run.sh m07
 
-For each row the script copies ``rtl/`` to ``build/mutants/<id>/``, checks that the old
-text is still at the given line, and writes the new text into the copy. It then rewrites
+For each row the script copies ``rtl/`` to ``build/mutants/<id>/``, finds the old text
+at the given line (or, when edits above it have moved it, as the only line of the file
+with that text), and writes the new text into the copy. It then rewrites
 the test's file lists to point at the copy, builds the test with Verilator and runs it.
 The build is rejected if it read any file from ``rtl/`` or did not read the mutated file.
 Before the mutants, every test that a selected row needs is built and run once without a

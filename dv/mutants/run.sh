@@ -9,11 +9,23 @@ waivers=${WAIVERS:-dv/mutants/waivers.tsv}
 jobs=${JOBS:-2}
 wall=${MUTANT_TIMEOUT:-600}
 
+# Find the row's line: at its number, or moved but still the only line with that text
+locate() {
+  local file=$1 number=$2 text=$3 hits
+  if [ "$(sed -n "${number}p" "$file" 2> /dev/null)" = "$text" ]; then
+    echo "$number"
+    return 0
+  fi
+  hits=$(TEXT=$text awk '$0 == ENVIRON["TEXT"] { print NR }' "$file" 2> /dev/null)
+  [ -n "$hits" ] && [ "$(wc -l <<< "$hits")" -eq 1 ] || return 1
+  echo "$hits"
+}
+
 # Check that every row's line is in place, without building anything
 if [ "${1:-}" = "--check" ]; then
   placed=0 gone=0
   while IFS=$'\t' read -r id unit file line class operator old new test; do
-    if [ "$(sed -n "${line}p" "$file" 2> /dev/null)" = "$old" ]; then
+    if locate "$file" "$line" "$old" > /dev/null; then
       placed=$((placed + 1))
     else
       echo "$id  $file:$line  line gone"
@@ -70,11 +82,11 @@ build_copy() {
   fi
 }
 
-# Swap the row's line in the copy, or fail if the old text moved
+# Swap the row's line in the copy, or fail if the old text is gone
 apply_fault() {
-  local target=$1/$mutated
-  [ "$(sed -n "${line}p" "$target")" = "$old" ] || return 1
-  LINE=$line NEW=$new awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
+  local target=$1/$mutated at
+  at=$(locate "$target" "$line" "$old") || return 1
+  LINE=$at NEW=$new awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
     "$target" > "$target.new" && mv "$target.new" "$target"
 }
 

@@ -97,9 +97,10 @@ run_unit() {
 
 # Top-level regression list: test seed defines run-arguments ("-" for none)
 run_top() {
-  local list=dv/tests/cases/regression.txt
+  local list=${REGRESSION:-dv/tests/cases/regression.txt}
   [ -f "$list" ] || { echo "FAIL  top (no $list)"; failed=$((failed + 1)); failures+=("top"); return; }
-  local built=" " test seed defs args tag dir
+  local built=" " test seed defs args tag dir n=0
+  local -a names keys cmds logfiles
   while read -r test seed defs args; do
     case "$test" in ''|'#'*) continue ;; esac
     [ "$defs" = "-" ] && defs=""
@@ -114,14 +115,21 @@ run_top() {
         built="$built$tag:failed "
       fi
     fi
-    if [[ "$built" == *" $tag:failed "* ]]; then
-      continue
-    fi
-    echo "run:   $test seed $seed ${defs:-default}"
-    # shellcheck disable=SC2086
-    "$dir/Vtb_top" +test="$test" +seed="$seed" $args > "$logs/${test}_${seed}_$tag.log" 2>&1
-    record "$test seed $seed ${defs:-default}" $? "$logs/${test}_${seed}_$tag.log" "$test"
+    [[ "$built" == *" $tag:failed "* ]] && continue
+    names[n]="$test seed $seed ${defs:-default}"
+    keys[n]=$test
+    logfiles[n]=$logs/${test}_${seed}_$tag.log
+    cmds[n]="$dir/Vtb_top +test=$test +seed=$seed $args > ${logfiles[n]} 2>&1; echo \$? > ${logfiles[n]}.rc"
+    n=$((n + 1))
   done < "$list"
+
+  # Run the tests in parallel, then report them in list order
+  echo "run:   $n top-level tests, ${PAR:-2} at a time"
+  for ((i = 0; i < n; i++)); do printf '%s\0' "${cmds[i]}"; done |
+    xargs -0 -P "${PAR:-2}" -I{} bash -c '{}'
+  for ((i = 0; i < n; i++)); do
+    record "${names[i]}" "$(cat "${logfiles[i]}.rc" 2>/dev/null || echo 1)" "${logfiles[i]}" "${keys[i]}"
+  done
 }
 
 case "$mode" in
