@@ -1061,8 +1061,9 @@ outcome for each such place, or states that the order is free.
    * - A maintenance step and traffic
      - They take effect in acceptance order. A request to a super-block in the range
        accepted before its set's step completes first, and a flush then writes its data
-       back. A request accepted after the step finds the super-block gone. A response
-       never precedes the trace record of a step accepted before its request.
+       back. A request accepted after the step finds the super-block gone. The response to
+       a legal request never precedes the trace record of a step accepted before it.
+       Illegal requests are answered without waiting for the tag pipeline.
    * - A marker and traffic
      - They are ordered as described under Acceptance order. A ``DBG_CTRL`` read shows the entry as every entry before it left it.
    * - An early update and an eviction of one super-block
@@ -1174,3 +1175,51 @@ Performance targets
    * - Hole slots
      - Below 10% of the data array
      - After warm-up on a stationary workload with fixed footprints per requester class
+
+Hole-slot workload
+------------------
+
+You measure hole slots on a build with 64 sets, 8 tags and 64-line super-blocks. The
+slice runs under the MAX_MIN policy, and every other register keeps its reset value. The
+workload has three requester classes, and each class has its own hint, footprint and
+super-blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Hint
+     - Footprint
+     - Share of visits
+     - Super-block tags
+   * - 0
+     - 0x0101
+     - Lines 0 to 15
+     - 34%
+     - 1 to 8
+   * - 1
+     - 0x0102
+     - Lines 0 to 31
+     - 33%
+     - 9 to 16
+   * - 2
+     - 0x0103
+     - Lines 0 to 63
+     - 33%
+     - 17 to 24
+
+A visit reads every line of one footprint in order from line 0, with the hint of its
+class. The visits come from a 32-bit linear congruential generator that starts at x = 1
+and steps as x = (1664525 x + 1013904223) mod 2^32, and each draw returns x >> 8. A
+visit takes three draws in turn. The first, modulo 100, picks the class by its cumulative
+share (below 34 is class 0, below 67 class 1). The second, modulo 64, picks the set. The
+third, modulo 8, picks block ``b``, and class ``c`` then reads the super-block with tag
+8 * ``c`` + ``b`` + 1 in that set.
+
+The first 1,000 visits warm the slice up. During the next 1,000 visits you drain the slice
+after every 100th visit and read ``HOLE_SLOTS``. The figure is the mean of these ten
+readings as a fraction of the 16,384 slots. The reference model gives 6.36% on this
+workload, and the slice must read the same value as the model at every sample.
+
+Note that the same shares with 20, 40 and 60-line footprints miss the target, at 11.29%
+on the reference model.

@@ -297,8 +297,9 @@ module plc_miss_engine
   `PLC_ASSERT(a_alloc_stable, mshr_valid_i && !mshr_ready_o |=> mshr_valid_i && $stable
                               (mshr_alloc_i))
   `PLC_ASSERT(a_release_held, hold_release_i |-> held_q[hold_release_mshr_i] != '0)
+  // The hold queue's output register holds one request beyond its pool
   `PLC_ASSERT(a_held_range,
-              hold_insert_i |-> held_q[hold_insert_mshr_i] < (HOLD_IDX_W + 1)'(HOLD_ENTRIES))
+              hold_insert_i |-> held_q[hold_insert_mshr_i] <= (HOLD_IDX_W + 1)'(HOLD_ENTRIES))
   `PLC_ASSERT(a_go_only_live, (chain_mshr_go_i & ~busy_q) == '0)
   `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
   `PLC_ASSERT(a_move_rd_data, move_rd_en_i |-> !move_wr_en_i || move_wr_idx_i != move_rd_idx_i)

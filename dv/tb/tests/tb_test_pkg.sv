@@ -9,6 +9,7 @@ package tb_test_pkg;
   `include "tb_traffic.svh"
   `include "tb_tests_basic.svh"
   `include "tb_tests_review.svh"
+  `include "tb_tests_targets.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -80,6 +81,10 @@ package tb_test_pkg;
       end
       "c3_frb_deadlock": begin
         tb_c3_test t = new(name, env);
+        test = t;
+      end
+      "holes": begin
+        tb_holes_test t = new(name, env);
         test = t;
       end
       default: test = null;
