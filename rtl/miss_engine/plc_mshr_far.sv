@@ -56,30 +56,32 @@ module plc_mshr_far
   logic [MSHRS-1:0] counted_q;
   logic [MSHRS-1:0] wb_wait_q;
   logic [MSHRS-1:0] demand_q;
-  logic [MSHRS-1:0][COUNT_W-1:0] fetch_count_q;
+  logic [MSHRS-1:0][COUNT_W-1:0] left_q;
+  logic [MSHRS-1:0][COUNT_W-1:0] credit_q;
   line_vec_t [MSHRS-1:0] remaining_q;
   logic [MSHRS-1:0][GROUPS-1:0] snapshot_q;
   logic [FRB_IDX_W:0] unissued_q;
 
-  // Reserve FRB entries in allocation order
+  // Reserve FRB entries in allocation order, one per cycle
+  // The oldest MSHR still reserving takes single entries as they free up, because waiting for
+  // its whole footprint at once leaves freed entries idle.
   logic [MSHRS-1:0] reserve_pick;
-  logic [COUNT_W-1:0] reserve_count;
-  logic reserve_fire;
+  logic [MSHR_W-1:0] reserve_idx;
+  logic reserve_counted;
+  logic reserve_last;
+  logic reserve_take;
 
   assign reserve_pick = oldest(live_i & ~reserved_q, older_i);
-
-  always_comb begin
-    reserve_count = '0;
-    for (int m = 0; m < MSHRS; m++) begin
-      if (reserve_pick[m]) reserve_count |= fetch_count_q[m];
-    end
-  end
-
-  assign reserve_fire = |(reserve_pick & counted_q) &&
-      (CREDIT_W'(unissued_q) + CREDIT_W'(reserve_count) <= CREDIT_W'(frb_free_i));
+  assign reserve_idx = encode(reserve_pick);
+  assign reserve_counted = |(reserve_pick & counted_q);
+  assign reserve_take = reserve_counted && left_q[reserve_idx] != '0 &&
+      CREDIT_W'(unissued_q) < CREDIT_W'(frb_free_i);
+  assign reserve_last = reserve_counted &&
+      (left_q[reserve_idx] == '0 || (reserve_take && left_q[reserve_idx] == COUNT_W'(1)));
 
   // Pick the oldest MSHR with a far read to issue
   logic [MSHRS-1:0] has_read;
+  logic [MSHRS-1:0] has_credit;
   logic [MSHRS-1:0] issue_pick;
   logic [MSHR_W-1:0] issue_idx;
   logic issue_load;
@@ -96,7 +98,13 @@ module plc_mshr_far
     end
   end
 
-  assign issue_pick = oldest(live_i & reserved_q & ~wb_wait_q & has_read, older_i);
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      has_credit[m] = credit_q[m] != '0;
+    end
+  end
+
+  assign issue_pick = oldest(live_i & has_credit & ~wb_wait_q & has_read, older_i);
   assign issue_idx = encode(issue_pick);
   assign issue_load = |issue_pick && (!far_valid_q || far_rd_ready_i);
   assign issue_demand = demand_q[issue_idx];
@@ -202,7 +210,7 @@ module plc_mshr_far
       if (query_clear) wb_wait_q[query_idx_q] <= 1'b0;
 
       if (count_valid_i) counted_q[count_idx_i] <= 1'b1;
-      if (reserve_fire) reserved_q <= reserved_q | reserve_pick;
+      if (reserve_last) reserved_q <= reserved_q | reserve_pick;
 
       if (issue_load) begin
         if (issue_demand) begin
@@ -224,8 +232,19 @@ module plc_mshr_far
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (count_valid_i) fetch_count_q[count_idx_i] <= fetch_count_i;
+  // Count entries left to reserve and reserved entries not yet issued
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q   <= '0;
+      credit_q <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        credit_q[m] <= credit_q[m] + COUNT_W'(reserve_take && reserve_idx == MSHR_W'(m)) -
+            COUNT_W'(issue_load && issue_idx == MSHR_W'(m));
+      end
+      if (reserve_take) left_q[reserve_idx] <= left_q[reserve_idx] - COUNT_W'(1);
+      if (count_valid_i) left_q[count_idx_i] <= fetch_count_i;
+    end
   end
 
   // Count entries reserved but not yet read
@@ -233,8 +252,7 @@ module plc_mshr_far
     if (!rst_ni) begin
       unissued_q <= '0;
     end else begin
-      unissued_q <= unissued_q + (reserve_fire ? (FRB_IDX_W + 1)'(reserve_count) : '0) -
-          (FRB_IDX_W + 1)'(far_fire);
+      unissued_q <= unissued_q + (FRB_IDX_W + 1)'(reserve_take) - (FRB_IDX_W + 1)'(far_fire);
     end
   end
 
@@ -243,7 +261,9 @@ module plc_mshr_far
                             (far_rd_o))
   `PLC_ASSERT(a_far_reserved, far_fire |-> unissued_q != '0)
   `PLC_ASSERT(a_far_credit, unissued_q <= (FRB_IDX_W + 1)'(FRB_ENTRIES))
-  `PLC_ASSERT(a_issue_reserved, issue_load |-> reserved_q[issue_idx] && live_i[issue_idx])
+  `PLC_ASSERT(a_issue_reserved, issue_load |-> credit_q[issue_idx] != '0 && live_i[issue_idx])
+  `PLC_ASSERT(a_reserve_one, $onehot0(reserve_pick))
+  `PLC_ASSERT(a_credit_at_alloc, alloc_i |-> credit_q[alloc_idx_i] == '0)
   `PLC_ASSERT(a_alloc_free, alloc_i |-> !live_i[alloc_idx_i])
 
 endmodule

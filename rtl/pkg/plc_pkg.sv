@@ -73,7 +73,7 @@ package plc_pkg;
   localparam int unsigned HOLD_ENTRIES = 32;
   localparam int unsigned HOLD_IDX_W = $clog2(HOLD_ENTRIES);
   localparam int unsigned NEAR_RD_MAX = 64;
-  localparam int unsigned NEAR_WR_MAX = 32;
+  localparam int unsigned NEAR_WR_MAX = 64;
   localparam int unsigned FAR_RD_MAX = FRB_ENTRIES;
   localparam int unsigned VSEL_LATENCY = 3;
 

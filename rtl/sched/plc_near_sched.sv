@@ -133,7 +133,6 @@ module plc_near_sched
   logic in_any;
   logic accept;
   near_req_t in_sel;
-  logic [QUEUE_IDX_W:0] count_q;
 
   assign in_valid = {wbr_valid_i, mov_valid_i, held_valid_i, hit_valid_i};
   assign in_req   = {wbr_req_i, mov_req_i, held_req_i, hit_req_i};
@@ -152,7 +151,6 @@ module plc_near_sched
   end
 
   assign in_sel = in_req[grant_idx];
-  assign accept = in_any && (count_q != (QUEUE_IDX_W + 1)'(QUEUE_DEPTH));
 
   assign hit_ready_o = accept && (grant_idx == 2'd0);
   assign held_ready_o = accept && (grant_idx == 2'd1);
@@ -164,36 +162,35 @@ module plc_near_sched
     else if (accept) rr_q <= grant_idx + 1'b1;
   end
 
-  // In-order queue with a bypass when empty
-  near_req_t queue_q[QUEUE_DEPTH];
-  logic [QUEUE_IDX_W-1:0] head_q, tail_q;
-  logic from_queue;
-  logic cand_valid;
-  near_req_t cand;
-  logic push, pop;
-  logic issue_rd, issue_wr, issue;
+  // Hold waiting operations, bypassed when empty
+  // An entry may pass older entries, but never one that touches its own slot.
+  logic [QUEUE_DEPTH-1:0] q_valid_q;
+  logic [QUEUE_DEPTH-1:0] q_write_q;
+  track_t [QUEUE_DEPTH-1:0] q_track_q;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older_q;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_dep_q;
+  logic q_empty;
+  logic [QUEUE_IDX_W-1:0] free_idx;
+  logic [QUEUE_DEPTH-1:0] same_slot;
+  logic [QUEUE_DEPTH-1:0] leave;
+  logic push;
+  logic issue_rd, issue_wr;
+  logic bypass_rd, bypass_wr;
+  track_t in_track;
+  track_t cand_rd, cand_wr;
 
-  assign from_queue = (count_q != '0);
-  assign cand_valid = from_queue || accept;
-  assign cand = from_queue ? queue_q[head_q] : in_sel;
+  assign q_empty = q_valid_q == '0;
+  assign accept  = in_any && !(&q_valid_q);
 
-  assign pop = from_queue && issue;
-  assign push = accept && !(!from_queue && issue);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else begin
-      if (push) tail_q <= tail_q + 1'b1;
-      if (pop) head_q <= head_q + 1'b1;
-      count_q <= count_q + (QUEUE_IDX_W + 1)'(push) - (QUEUE_IDX_W + 1)'(pop);
+  always_comb begin
+    free_idx = '0;
+    for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
+      if (!q_valid_q[e]) free_idx = QUEUE_IDX_W'(e);
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push) queue_q[tail_q] <= in_sel;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      same_slot[e] = q_valid_q[e] && q_track_q[e].set == in_sel.set &&
+          q_track_q[e].slot == in_sel.slot;
+    end
   end
 
   // Outstanding read and write tables
@@ -206,39 +203,114 @@ module plc_near_sched
   logic [WR_ID_W-1:0] wr_pick_q;
   logic wr_pick_ok_q;
 
-  // Compare the candidate slot with everything in flight
-  logic rd_conflict, wr_conflict;
+  // Compare every waiting operation with everything in flight
+  logic in_rd_conflict, in_wr_conflict;
+  logic [QUEUE_DEPTH-1:0] rd_conflict, wr_conflict;
+  logic [QUEUE_DEPTH-1:0] rd_ready, wr_ready;
 
   always_comb begin
-    rd_conflict = 1'b0;
+    in_rd_conflict = 1'b0;
+    in_wr_conflict = 1'b0;
+    rd_conflict = '0;
+    wr_conflict = '0;
     for (int i = 0; i < NEAR_RD_MAX; i++) begin
-      if (rd_busy_q[i] && rd_track_q[i].set == cand.set && rd_track_q[i].slot == cand.slot) begin
-        rd_conflict = 1'b1;
+      if (rd_busy_q[i] && rd_track_q[i].set == in_sel.set && rd_track_q[i].slot == in_sel.slot) begin
+        in_rd_conflict = 1'b1;
+      end
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (rd_busy_q[i] && rd_track_q[i].set == q_track_q[e].set &&
+            rd_track_q[i].slot == q_track_q[e].slot) begin
+          rd_conflict[e] = 1'b1;
+        end
       end
     end
+    for (int i = 0; i < NEAR_WR_MAX; i++) begin
+      if (wr_busy_q[i] && wr_track_q[i].set == in_sel.set && wr_track_q[i].slot == in_sel.slot) begin
+        in_wr_conflict = 1'b1;
+      end
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (wr_busy_q[i] && wr_track_q[i].set == q_track_q[e].set &&
+            wr_track_q[i].slot == q_track_q[e].slot) begin
+          wr_conflict[e] = 1'b1;
+        end
+      end
+    end
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      rd_ready[e] = q_valid_q[e] && !q_write_q[e] && q_dep_q[e] == '0 && !wr_conflict[e];
+      wr_ready[e] = q_valid_q[e] && q_write_q[e] && q_dep_q[e] == '0 && !wr_conflict[e] &&
+          !rd_conflict[e];
+    end
   end
+
+  // Pick the oldest ready read and the oldest ready write
+  logic [QUEUE_DEPTH-1:0] rd_oldest, wr_oldest;
+  logic [QUEUE_IDX_W-1:0] rd_entry, wr_entry;
 
   always_comb begin
-    wr_conflict = 1'b0;
-    for (int i = 0; i < NEAR_WR_MAX; i++) begin
-      if (wr_busy_q[i] && wr_track_q[i].set == cand.set && wr_track_q[i].slot == cand.slot) begin
-        wr_conflict = 1'b1;
-      end
+    rd_entry = '0;
+    wr_entry = '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      rd_oldest[e] = rd_ready[e] && (rd_ready & q_older_q[e]) == '0;
+      wr_oldest[e] = wr_ready[e] && (wr_ready & q_older_q[e]) == '0;
+      if (rd_oldest[e]) rd_entry |= QUEUE_IDX_W'(e);
+      if (wr_oldest[e]) wr_entry |= QUEUE_IDX_W'(e);
     end
   end
 
-  // Issue the candidate
+  // Issue at most one read and one write per cycle
   logic ar_valid_q, aw_valid_q;
   logic ar_free, aw_free;
   logic [WDATA_IDX_W:0] wdata_used;
+  logic wdata_space;
 
   assign ar_free = !ar_valid_q || m_near_arready_i;
   assign aw_free = !aw_valid_q || m_near_awready_i;
+  assign wdata_space = wdata_used < (WDATA_IDX_W + 1)'(WDATA_DEPTH);
 
-  assign issue_rd = cand_valid && !cand.write && !wr_conflict && rd_pick_ok_q && ar_free;
-  assign issue_wr = cand_valid && cand.write && !wr_conflict && !rd_conflict && wr_pick_ok_q &&
-      aw_free && (wdata_used < (WDATA_IDX_W + 1)'(WDATA_DEPTH));
-  assign issue = issue_rd || issue_wr;
+  assign bypass_rd = q_empty && accept && !in_sel.write && !in_wr_conflict;
+  assign bypass_wr = q_empty && accept && in_sel.write && !in_wr_conflict && !in_rd_conflict;
+  assign issue_rd = (bypass_rd || (|rd_ready)) && rd_pick_ok_q && ar_free;
+  assign issue_wr = (bypass_wr || (|wr_ready)) && wr_pick_ok_q && aw_free && wdata_space;
+  assign in_track = '{in_sel.set, in_sel.slot, in_sel.buffer, in_sel.index};
+  assign cand_rd = q_empty ? in_track : q_track_q[rd_entry];
+  assign cand_wr = q_empty ? in_track : q_track_q[wr_entry];
+  assign push = accept && !(bypass_rd && issue_rd) && !(bypass_wr && issue_wr);
+
+  always_comb begin
+    leave = '0;
+    if (issue_rd && !q_empty) leave[rd_entry] = 1'b1;
+    if (issue_wr && !q_empty) leave[wr_entry] = 1'b1;
+  end
+
+  // Update entries, ages and slot order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_valid_q <= '0;
+      q_older_q <= '0;
+      q_dep_q   <= '0;
+    end else begin
+      q_valid_q <= q_valid_q & ~leave;
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        q_dep_q[e] <= q_dep_q[e] & ~leave;
+      end
+      if (push) begin
+        q_valid_q[free_idx] <= 1'b1;
+        for (int e = 0; e < QUEUE_DEPTH; e++) begin
+          q_older_q[e][free_idx] <= 1'b0;
+          q_dep_q[e][free_idx]   <= 1'b0;
+        end
+        q_older_q[free_idx] <= q_valid_q;
+        q_dep_q[free_idx]   <= same_slot & ~leave;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      q_write_q[free_idx] <= in_sel.write;
+      q_track_q[free_idx] <= in_track;
+    end
+  end
 
   // Pick the next free IDs
   logic [NEAR_RD_MAX-1:0] rd_free_keep, rd_free_take;
@@ -327,8 +399,8 @@ module plc_near_sched
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_rd) rd_track_q[rd_pick_q] <= '{cand.set, cand.slot, cand.buffer, cand.index};
-    if (issue_wr) wr_track_q[wr_pick_q] <= '{cand.set, cand.slot, cand.buffer, cand.index};
+    if (issue_rd) rd_track_q[rd_pick_q] <= cand_rd;
+    if (issue_wr) wr_track_q[wr_pick_q] <= cand_wr;
   end
 
   // Address channels
@@ -351,11 +423,11 @@ module plc_near_sched
   always_ff @(posedge clk_i) begin
     if (issue_rd) begin
       ar_id_q   <= rd_pick_q;
-      ar_addr_q <= near_addr(cand.set, cand.slot);
+      ar_addr_q <= near_addr(cand_rd.set, cand_rd.slot);
     end
     if (issue_wr) begin
       aw_id_q   <= wr_pick_q;
-      aw_addr_q <= near_addr(cand.set, cand.slot);
+      aw_addr_q <= near_addr(cand_wr.set, cand_wr.slot);
     end
   end
 
@@ -377,12 +449,12 @@ module plc_near_sched
   logic src_valid_q;
   near_buf_e src_buffer_q;
 
-  assign wdb_rd_en_o   = issue_wr && cand.buffer == NBUF_WDB;
-  assign wdb_rd_idx_o  = cand.index[WDB_IDX_W-1:0];
-  assign frb_rd_en_o   = issue_wr && cand.buffer == NBUF_FRB;
-  assign frb_rd_idx_o  = cand.index[FRB_IDX_W-1:0];
-  assign move_rd_en_o  = issue_wr && cand.buffer == NBUF_MOVE;
-  assign move_rd_idx_o = cand.index[MOVE_IDX_W-1:0];
+  assign wdb_rd_en_o   = issue_wr && cand_wr.buffer == NBUF_WDB;
+  assign wdb_rd_idx_o  = cand_wr.index[WDB_IDX_W-1:0];
+  assign frb_rd_en_o   = issue_wr && cand_wr.buffer == NBUF_FRB;
+  assign frb_rd_idx_o  = cand_wr.index[FRB_IDX_W-1:0];
+  assign move_rd_en_o  = issue_wr && cand_wr.buffer == NBUF_MOVE;
+  assign move_rd_idx_o = cand_wr.index[MOVE_IDX_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,7 +462,7 @@ module plc_near_sched
       src_buffer_q <= NBUF_WDB;
     end else begin
       src_valid_q <= issue_wr;
-      if (issue_wr) src_buffer_q <= cand.buffer;
+      if (issue_wr) src_buffer_q <= cand_wr.buffer;
     end
   end
 
@@ -477,20 +549,11 @@ module plc_near_sched
   end
 
   // Count reads held behind a write of their slot
-  logic raw_hit;
-  logic raw_counted_q;
-
-  assign raw_hit = cand_valid && !cand.write && wr_conflict && !(from_queue && raw_counted_q);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      raw_counted_q <= 1'b0;
       raw_wait_o <= 1'b0;
     end else begin
-      raw_wait_o <= raw_hit;
-      if (!from_queue) raw_counted_q <= raw_hit && push;
-      else if (pop) raw_counted_q <= 1'b0;
-      else if (raw_hit) raw_counted_q <= 1'b1;
+      raw_wait_o <= accept && !in_sel.write && (in_wr_conflict || (same_slot & q_write_q) != '0);
     end
   end
 
@@ -538,7 +601,11 @@ module plc_near_sched
                            ({m_near_awid_o, m_near_awaddr_o}))
   `PLC_ASSERT(a_w_stable, m_near_wvalid_o && !m_near_wready_i |=> m_near_wvalid_o && $stable
                           ({m_near_wdata_o, m_near_wstrb_o}))
-  `PLC_ASSERT(a_queue_overflow, push |-> count_q < (QUEUE_IDX_W + 1)'(QUEUE_DEPTH) || pop)
+  `PLC_ASSERT(a_queue_overflow, push |-> !q_valid_q[free_idx])
+  `PLC_ASSERT(a_leave_valid, (leave & ~q_valid_q) == '0)
+  `PLC_ASSERT(a_dep_older, (q_dep_q[rd_entry] & ~q_older_q[rd_entry]) == '0)
+  `PLC_ASSERT(a_one_read_pick, $onehot0(rd_oldest))
+  `PLC_ASSERT(a_one_write_pick, $onehot0(wr_oldest))
   `PLC_ASSERT(a_wdata_overflow,
               src_valid_q |-> w_count_q < (WDATA_IDX_W + 1)'(WDATA_DEPTH) || w_pop)
   `PLC_ASSERT(a_r_known_id,

@@ -661,7 +661,7 @@ module tb;
     gen_enable = 1'b0;
     start = cycle;
     while ((in_valid != '0 || rd_outstanding != 0 || wr_outstanding != 0 || reads.size() != 0 ||
-            writes.size() != 0 || u_dut.count_q != 0 || aw_queue.size() != 0 || wvalid || awvalid ||
+            writes.size() != 0 || u_dut.q_valid_q != 0 || aw_queue.size() != 0 || wvalid || awvalid ||
             arvalid) && cycle - start < limit) begin
       @(posedge clk_i);
     end
