@@ -19,7 +19,7 @@ DEFS_sb32    := +define+PLC_SB_LINES=32
 DEFS_small   := +define+PLC_SETS=64 +define+PLC_TAGS=16 +define+PLC_SB_LINES=32
 SLANG_DEFS = $(subst +define+,-D,$(DEFS_$(1)))
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-ref elab model mutants synth clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-ref elab model mutants formal synth clean
 
 all: lint test elab
 
@@ -61,6 +61,26 @@ elab:
 # Mutant table against the unit and top-level tests
 mutants:
 	@bash dv/mutants/run.sh
+
+FORMAL_TASKS := overlap_lru overlap_max_avg overlap_max_min max_min lru cover
+
+# Victim selector proofs in SymbiYosys, one folder per task
+formal:
+	@mkdir -p $(BUILD)/formal
+	@passed=0; failed=0; \
+	for task in $(FORMAL_TASKS); do \
+	  echo "formal: $$task"; \
+	  if sby -f -d $(BUILD)/formal/$$task dv/formal/plc_victim_sel.sby $$task \
+	      > $(BUILD)/formal/$$task.log 2>&1; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    tail -n 5 $(BUILD)/formal/$$task.log; \
+	  fi; \
+	  grep -E "Elapsed clock|DONE" $(BUILD)/formal/$$task.log; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 # Murphi ordering models (outside CI)
 model:

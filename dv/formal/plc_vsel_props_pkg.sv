@@ -1,0 +1,162 @@
+// Victim selector property functions
+
+package plc_vsel_props_pkg;
+  import plc_pkg::*;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SLOT_W+1:0] span_t;
+  typedef logic [RANK_W:0] count_t;
+  typedef logic [TAGS-1:0][WAY_W-1:0] ring_t;
+
+  // Count slots upward from one slot to another, wrapping at the row end
+  function automatic slot_t slot_dist(slot_t from, slot_t to);
+    return slot_t'(to - from);
+  endfunction
+
+  // Check a request the tag pipeline can send
+  function automatic logic layout_ok(vsel_req_t req);
+    logic   ok;
+    count_t count;
+
+    count = '0;
+    for (int i = 0; i < TAGS; i++) begin
+      count = count + count_t'(req.valid[i]);
+    end
+
+    ok = req.need != '0 && req.need <= (SLOT_W + 1)'(SB_LINES) && req.policy <= POLICY_MAX_MIN;
+
+    for (int i = 0; i < TAGS; i++) begin
+      if (req.valid[i]) begin
+        ok = ok && req.size[i] != '0 && req.size[i] <= (SLOT_W + 1)'(SB_LINES);
+        ok = ok && count_t'(req.rank[i]) < count;
+        for (int j = 0; j < TAGS; j++) begin
+          if (j != i && req.valid[j]) begin
+            ok = ok && req.rank[i] != req.rank[j];
+            ok = ok && (SLOT_W + 1)'(slot_dist(req.start[i], req.start[j])) >= req.size[i];
+          end
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // Check the placed block against every surviving resident
+  function automatic logic placed_clear(vsel_req_t req, vsel_result_t res);
+    logic ok;
+
+    ok = 1'b1;
+    for (int i = 0; i < TAGS; i++) begin
+      if (req.valid[i] && !res.evict[i]) begin
+        ok = ok && (SLOT_W + 1)'(slot_dist(res.place, req.start[i])) >= req.need;
+        ok = ok && (SLOT_W + 1)'(slot_dist(req.start[i], res.place)) >= req.size[i];
+      end
+    end
+    return ok;
+  endfunction
+
+  // Check the new tag goes to a free or evicted way
+  function automatic logic way_ok(vsel_req_t req, vsel_result_t res);
+    return !req.valid[res.way] || res.evict[res.way];
+  endfunction
+
+  // Check every tag holds a resident of one size
+  function automatic logic full_equal(vsel_req_t req);
+    logic ok;
+
+    ok = &req.valid;
+    for (int i = 1; i < TAGS; i++) begin
+      ok = ok && req.size[i] == req.size[0];
+    end
+    return ok;
+  endfunction
+
+  // Check valid ways are numbered in slot order
+  function automatic logic ways_sorted(vsel_req_t req);
+    logic ok;
+
+    ok = 1'b1;
+    for (int i = 0; i < TAGS; i++) begin
+      for (int j = i + 1; j < TAGS; j++) begin
+        ok = ok && (!req.valid[i] || !req.valid[j] || req.start[i] < req.start[j]);
+      end
+    end
+    return ok;
+  endfunction
+
+  // List the ways in their own order
+  function automatic ring_t way_order();
+    ring_t ring;
+
+    for (int k = 0; k < TAGS; k++) begin
+      ring[k] = WAY_W'(k);
+    end
+    return ring;
+  endfunction
+
+  // Order the ways by start slot, assuming every tag is valid
+  function automatic ring_t slot_order(vsel_req_t req);
+    ring_t  ring;
+    count_t position;
+
+    ring = '0;
+    for (int i = 0; i < TAGS; i++) begin
+      position = '0;
+      for (int j = 0; j < TAGS; j++) begin
+        position = position + count_t'(req.start[j] < req.start[i]);
+      end
+      ring[position[RANK_W-1:0]] = WAY_W'(i);
+    end
+    return ring;
+  endfunction
+
+  // Find the longest of the shortest covering runs, one run per resident
+  function automatic count_t longest_run(vsel_req_t req, ring_t ring);
+    span_t gap[TAGS];
+    span_t span;
+    count_t shortest;
+    count_t longest;
+    logic [WAY_W-1:0] way;
+    logic [WAY_W-1:0] next_way;
+
+    for (int k = 0; k < TAGS; k++) begin
+      way = ring[k];
+      next_way = ring[(k+1)%TAGS];
+      gap[k] = span_t'(slot_dist(slot_t'(req.start[way] + req.size[way]), req.start[next_way]));
+    end
+
+    longest = '0;
+    for (int k = 0; k < TAGS; k++) begin
+      span = gap[(k+TAGS-1)%TAGS];
+      shortest = count_t'(TAGS);
+      for (int r = 1; r < TAGS; r++) begin
+        span = span + span_t'(req.size[ring[(k+r-1)%TAGS]]) + gap[(k+r-1)%TAGS];
+        if (shortest == count_t'(TAGS) && span >= span_t'(req.need)) begin
+          shortest = count_t'(r);
+        end
+      end
+      if (shortest > longest) begin
+        longest = shortest;
+      end
+    end
+    return longest;
+  endfunction
+
+  // Count the most recent residents MAX_MIN keeps when runs hold at most run residents
+  function automatic count_t max_min_kept(count_t run);
+    return count_t'(TAGS / int'(run)) - count_t'(1);
+  endfunction
+
+  // Check no evicted resident ranks below a limit
+  function automatic logic ranks_kept(vsel_req_t req, vsel_result_t res, count_t kept);
+    logic ok;
+
+    ok = 1'b1;
+    for (int i = 0; i < TAGS; i++) begin
+      if (res.evict[i]) begin
+        ok = ok && count_t'(req.rank[i]) >= kept;
+      end
+    end
+    return ok;
+  endfunction
+
+endpackage
