@@ -43,6 +43,7 @@ build_bin() {
   local name=$1 top=$2 dir=$3
   shift 3
   echo "build: $name"
+  mkdir -p "$dir"
   if ! verilator --binary --assert --timing -Wno-fatal -j "$jobs" -CFLAGS -O1 \
       "$@" --top-module "$top" -Mdir "$dir" > "$logs/build_$name.log" 2>&1; then
     echo "FAIL  build_$name (see $logs/build_$name.log)"
