@@ -358,9 +358,11 @@ module plc_tag_pipe
   assign dec_mshr_ok = !dec_mshr_needed || mshr_ready_i;
   assign dec_group_ok = !dec_group_needed || group_ready_i;
   assign dec_hold_ok = !dec_hold_needed || hold_ready_i;
-  assign mshr_valid_o = dec_base && dec_mshr_needed && dec_group_ok && dec_hold_ok;
-  assign group_valid_o = dec_base && dec_group_needed && dec_mshr_ok && dec_hold_ok;
+  // Raise the three hand-offs only together, once every receiver is ready, so none of them
+  // is ever left waiting on a withdrawn decision. No receiver's ready depends on its valid.
   assign dec_finish = dec_base && dec_mshr_ok && dec_group_ok && dec_hold_ok;
+  assign mshr_valid_o = dec_finish && dec_mshr_needed;
+  assign group_valid_o = dec_finish && dec_group_needed;
   assign mshr_alloc_o = dec_mshr;
   assign group_o = dec_group;
 
@@ -424,7 +426,7 @@ module plc_tag_pipe
     hold_valid_o = s4_valid_q && s4_hold_q;
     hold_req_o   = s4_req_q;
     if (!s4_valid_q) begin
-      hold_valid_o = dec_base && dec_hold_needed && dec_mshr_ok && dec_group_ok;
+      hold_valid_o = dec_finish && dec_hold_needed;
       hold_req_o = dec_hold;
       hold_req_o.mshr = mshr_alloc_idx_i;
     end
