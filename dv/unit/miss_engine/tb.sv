@@ -22,6 +22,8 @@ module tb;
   cam_result_t cam_result;
   logic hold_insert;
   logic [MSHR_W-1:0] hold_insert_mshr;
+  logic hold_pend;
+  logic [MSHR_W-1:0] hold_pend_mshr;
   logic hold_release;
   logic [MSHR_W-1:0] hold_release_mshr;
   logic [MSHRS-1:0] op_ready;
@@ -67,8 +69,8 @@ module tb;
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
-      .hold_pend_i        (hold_insert),
-      .hold_pend_mshr_i   (hold_insert_mshr),
+      .hold_pend_i        (hold_pend),
+      .hold_pend_mshr_i   (hold_pend_mshr),
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
       .op_ready_o         (op_ready),
@@ -342,14 +344,18 @@ module tb;
     bit far_prev_valid;
     bit far_prev_accept;
     bit far_new;
+    int unsigned pend_left;
 
     void'($urandom(32'd2024));
+    pend_left = 0;
     mshr_valid = 1'b0;
     mshr_alloc = '0;
     cam_query_valid = 1'b0;
     cam_query = '0;
     hold_insert = 1'b0;
     hold_insert_mshr = '0;
+    hold_pend = 1'b0;
+    hold_pend_mshr = '0;
     hold_release = 1'b0;
     hold_release_mshr = '0;
     chain_go = '0;
@@ -435,8 +441,28 @@ module tb;
         mshr_alloc = random_op(op_kind_e'($urandom_range(3)));
         mshr_valid = 1'b1;
       end
+      // A held request may wait several cycles for hold-queue space before its insert
       hold_insert = 1'b0;
-      if (mshr_valid && mshr_ready && $urandom_range(99) < 70) begin
+      if (pend_left != 0) begin
+        pend_left--;
+        if (pend_left == 0) begin
+          hold_pend = 1'b0;
+          if (live[hold_pend_mshr]) begin
+            hold_insert = 1'b1;
+            hold_insert_mshr = hold_pend_mshr;
+          end
+        end
+      end else if ($urandom_range(99) < 6) begin
+        int unsigned m;
+        m = $urandom_range(MSHRS - 1);
+        if (live[m]) begin
+          hold_pend = 1'b1;
+          hold_pend_mshr = MSHR_W'(m);
+          pend_left = $urandom_range(6, 1);
+        end
+      end
+      if (hold_insert) begin
+      end else if (mshr_valid && mshr_ready && $urandom_range(99) < 70) begin
         hold_insert = 1'b1;
         hold_insert_mshr = mshr_alloc_idx;
       end else if ($urandom_range(99) < 8) begin
@@ -571,6 +597,8 @@ module tb;
             check(x.ready_seen && op_ready[m], $sformatf("MSHR %0d retired without op_ready", m));
             check(x.held == 0 && !(hold_insert && hold_insert_mshr == MSHR_W'(m)), $sformatf(
                   "MSHR %0d retired with %0d held", m, x.held));
+            check(!(hold_pend && hold_pend_mshr == MSHR_W'(m)), $sformatf(
+                  "MSHR %0d retired with a held request waiting to be inserted", m));
             check(
                 x.reads_done == x.move_src.size() && x.writes_done == x.move_src.size() &&
                   x.fills_done == x.fills_total && x.far_lines.size() == 0,
