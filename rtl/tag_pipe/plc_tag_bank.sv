@@ -5,7 +5,7 @@
 module plc_tag_bank
   import plc_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned DEPTH   = 2,
     localparam int unsigned INDEX_W = $clog2(BANK_SETS)
 ) (
     input  logic                   clk_i,
@@ -41,6 +41,7 @@ module plc_tag_bank
   logic                                        free_found;
   logic     [     SLOT_IDX_W-1:0]              drain_slot;
   logic                                        drain_en;
+  logic                                        direct;
   logic     [$clog2(DEPTH+1)-1:0]              count;
 
   logic                                        ram_en;
@@ -62,9 +63,13 @@ module plc_tag_bank
     end
   end
 
+  // Write straight into the array when the port is free, so only a write that meets a read
+  // of its bank is buffered. A read is refused while the buffer lacks room for the two
+  // requests that may already be between the read and their write.
   assign wr_merge  = |wr_match;
   assign fwd_hit_o = |fwd_match;
-  assign busy_o    = count >= 2;
+  assign direct    = wr_en_i && !wr_merge && !rd_en_i && !init_en_i;
+  assign busy_o    = 32'(count) + 2 > DEPTH;
 
   // Pick free and drain slots
   always_comb begin
@@ -79,7 +84,7 @@ module plc_tag_bank
       end
       if (valid_q[slot]) begin
         drain_slot = SLOT_IDX_W'(slot);
-        drain_en   = !rd_en_i && !init_en_i;
+        drain_en   = !rd_en_i && !init_en_i && !direct;
       end
     end
   end
@@ -90,7 +95,7 @@ module plc_tag_bank
       valid_q <= '0;
     end else begin
       if (drain_en) valid_q[drain_slot] <= 1'b0;
-      if (wr_en_i) begin
+      if (wr_en_i && !direct) begin
         for (int slot = 0; slot < DEPTH; slot++) begin
           if (wr_match[slot]) valid_q[slot] <= 1'b1;
         end
@@ -100,7 +105,7 @@ module plc_tag_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
+    if (wr_en_i && !direct) begin
       for (int slot = 0; slot < DEPTH; slot++) begin
         if (wr_match[slot]) data_q[slot] <= wr_data_i;
       end
@@ -113,13 +118,16 @@ module plc_tag_bank
 
   // Share the port
   always_comb begin
-    ram_en    = init_en_i || rd_en_i || drain_en;
-    ram_we    = init_en_i || (!rd_en_i && drain_en);
+    ram_en    = init_en_i || rd_en_i || drain_en || direct;
+    ram_we    = init_en_i || (!rd_en_i && (drain_en || direct));
     ram_addr  = rd_index_i;
     ram_wdata = data_q[drain_slot];
     if (init_en_i) begin
       ram_addr  = init_index_i;
       ram_wdata = '0;
+    end else if (direct) begin
+      ram_addr  = wr_index_i;
+      ram_wdata = wr_data_i;
     end else if (!rd_en_i) begin
       ram_addr = index_q[drain_slot];
     end
@@ -137,7 +145,7 @@ module plc_tag_bank
       .rdata_o(rd_data_o)
   );
 
-  `PLC_ASSERT(a_no_overflow, wr_en_i |-> wr_merge || free_found)
+  `PLC_ASSERT(a_no_overflow, wr_en_i && !direct |-> wr_merge || free_found)
   `PLC_ASSERT(a_unique_index, $onehot0(wr_match) && $onehot0(fwd_match))
   `PLC_ASSERT(a_no_read_in_init, init_en_i |-> !rd_en_i && !wr_en_i)
 
