@@ -113,7 +113,8 @@ module plc_hold_queue
   assign release_mshr_o = out_mshr_q;
 
   // Check handshakes and picks
-  `PLC_ASSERT(a_hold_stable, hold_valid_i && !hold_ready_o |=> hold_valid_i && $stable(hold_req_i))
+  // A waiting request may be withdrawn when its MSHR retires, but never changed
+  `PLC_ASSERT(a_hold_stable, hold_valid_i && !hold_ready_o ##1 hold_valid_i |-> $stable(hold_req_i))
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> near_valid_o && $stable(near_req_o))
   `PLC_ASSERT(a_one_pick, $onehot0(pick))
   `PLC_ASSERT(a_pick_if_eligible, |eligible |-> |pick)

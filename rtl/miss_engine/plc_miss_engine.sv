@@ -16,8 +16,6 @@ module plc_miss_engine
     output cam_result_t                  cam_result_o,
     input  logic                         hold_insert_i,
     input  logic        [    MSHR_W-1:0] hold_insert_mshr_i,
-    input  logic                         hold_pend_i,
-    input  logic        [    MSHR_W-1:0] hold_pend_mshr_i,
     input  logic                         hold_release_i,
     input  logic        [    MSHR_W-1:0] hold_release_mshr_i,
     output logic        [     MSHRS-1:0] op_ready_o,
@@ -242,23 +240,13 @@ module plc_miss_engine
     end
   end
 
-  // A query hit reaches the hold queue a cycle later, so it holds off retirement for two cycles
-  logic [MSHRS-1:0] cam_hit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cam_hit_q <= '0;
-    end else begin
-      cam_hit_q <= cam_hit;
-    end
-  end
-
-  // Retire idle MSHRs
+  // Retire idle MSHRs. A lookup hit that has not reached the hold queue yet does not hold
+  // the MSHR back: the tag pipeline sends such a request as a hit once the MSHR is gone,
+  // because waiting for it here can deadlock against a full hold queue.
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       retire[m] = busy_q[m] && op_ready_q[m] && held_q[m] == '0 &&
-          !(hold_insert_i && hold_insert_mshr_i == MSHR_W'(m)) &&
-          !(hold_pend_i && hold_pend_mshr_i == MSHR_W'(m)) && !cam_hit[m] && !cam_hit_q[m];
+          !(hold_insert_i && hold_insert_mshr_i == MSHR_W'(m));
     end
   end
 
@@ -301,6 +289,7 @@ module plc_miss_engine
   `PLC_ASSERT(a_held_range,
               hold_insert_i |-> held_q[hold_insert_mshr_i] <= (HOLD_IDX_W + 1)'(HOLD_ENTRIES))
   `PLC_ASSERT(a_go_only_live, (chain_mshr_go_i & ~busy_q) == '0)
+  `PLC_ASSERT(a_hit_only_live, cam_query_valid_i |-> (cam_hit & ~busy_q) == '0)
   `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
   `PLC_ASSERT(a_move_rd_data, move_rd_en_i |-> !move_wr_en_i || move_wr_idx_i != move_rd_idx_i)
 

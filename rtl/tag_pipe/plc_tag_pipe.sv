@@ -31,6 +31,7 @@ module plc_tag_pipe
     output mshr_alloc_t                 mshr_alloc_o,
     input  logic                        mshr_ready_i,
     input  logic          [ MSHR_W-1:0] mshr_alloc_idx_i,
+    input  logic          [  MSHRS-1:0] mshr_busy_i,
     output logic                        group_valid_o,
     output victim_group_t               group_o,
     input  logic                        group_ready_i,
@@ -419,11 +420,16 @@ module plc_tag_pipe
     end
   end
 
-  // S4 dispatch
+  // S4 dispatch. A request whose MSHR retired while it waited for the hold queue finds its
+  // line in place, so it goes out as a hit.
+  logic s4_hold;
+
+  assign s4_hold = s4_hold_q && mshr_busy_i[s4_req_q.mshr];
+
   always_comb begin
-    near_valid_o = s4_valid_q && !s4_hold_q;
+    near_valid_o = s4_valid_q && !s4_hold;
     near_req_o   = s4_req_q.req;
-    hold_valid_o = s4_valid_q && s4_hold_q;
+    hold_valid_o = s4_valid_q && s4_hold;
     hold_req_o   = s4_req_q;
     if (!s4_valid_q) begin
       hold_valid_o = dec_finish && dec_hold_needed;
@@ -432,7 +438,7 @@ module plc_tag_pipe
     end
   end
 
-  assign s4_fire = s4_valid_q && (s4_hold_q ? hold_ready_i : near_ready_i);
+  assign s4_fire = s4_valid_q && (s4_hold ? hold_ready_i : near_ready_i);
   assign s4_free = !s4_valid_q || s4_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -529,8 +535,10 @@ module plc_tag_pipe
   assign maint_last_o  = maint_last_q;
 
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> $stable(near_req_o))
-  `PLC_ASSERT(a_s4_hold_stable, s4_valid_q && s4_hold_q && !hold_ready_i |=> s4_valid_q && $stable
+  `PLC_ASSERT(a_s4_hold_stable, s4_valid_q && s4_hold && !hold_ready_i |=> s4_valid_q && $stable
                                 (hold_req_o))
+  `PLC_ASSERT(a_s4_hold_withdrawn, s4_valid_q && s4_hold && !hold_ready_i ##1 !s4_hold |->
+                                   !mshr_busy_i[s4_req_q.mshr])
   `PLC_ASSERT(a_one_class, s3_valid_q |-> !(s3_hit_q && s3_struct_q))
   `PLC_ASSERT(a_ranks_unique, s3_fin && s3_writes |-> ranks_ok(s3_set_out))
   `PLC_ASSERT(a_single_tag_match, s2_valid_q && s2_access |-> $onehot0(s2_match))

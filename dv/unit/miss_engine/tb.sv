@@ -69,8 +69,6 @@ module tb;
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
-      .hold_pend_i        (hold_pend),
-      .hold_pend_mshr_i   (hold_pend_mshr),
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
       .op_ready_o         (op_ready),
@@ -441,7 +439,8 @@ module tb;
         mshr_alloc = random_op(op_kind_e'($urandom_range(3)));
         mshr_valid = 1'b1;
       end
-      // A held request may wait several cycles for hold-queue space before its insert
+      // A held request may wait several cycles for hold-queue space, and is sent as a hit
+      // instead if its MSHR retires meanwhile
       hold_insert = 1'b0;
       if (pend_left != 0) begin
         pend_left--;
@@ -597,8 +596,6 @@ module tb;
             check(x.ready_seen && op_ready[m], $sformatf("MSHR %0d retired without op_ready", m));
             check(x.held == 0 && !(hold_insert && hold_insert_mshr == MSHR_W'(m)), $sformatf(
                   "MSHR %0d retired with %0d held", m, x.held));
-            check(!(hold_pend && hold_pend_mshr == MSHR_W'(m)), $sformatf(
-                  "MSHR %0d retired with a held request waiting to be inserted", m));
             check(
                 x.reads_done == x.move_src.size() && x.writes_done == x.move_src.size() &&
                   x.fills_done == x.fills_total && x.far_lines.size() == 0,
