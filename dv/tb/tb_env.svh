@@ -44,6 +44,10 @@ class tb_env;
   int hint_counter;
   bit [63:0] default_fp = 64'hFFFF;
 
+  // Runs with injected errors skip the tag dump and correct the model's counters
+  bit compare_dump = 1'b1;
+  int counter_adjust[int];
+
   function new(string test_name, int seed, virtual tb_axi_if up_vif, virtual tb_axi_if near_vif,
                virtual tb_axi_if far_vif, virtual tb_apb_if apb_vif, virtual tb_slice_if slice_vif);
     tb_rng rng;
@@ -502,9 +506,25 @@ class tb_env;
       // Forwards and read-after-write waits depend on timing, so they are only shown
       if (offset == 'h12C || offset == 'h130) continue;
       expected = offset >= 'h134 && offset <= 'h140 ? 0 : plc_ref_counter(offset);
+      if (counter_adjust.exists(offset)) expected += counter_adjust[offset];
       sb.check(int'(value) == expected, $sformatf(
                "counter %s reads %0d, expected %0d", names[offset], value, expected));
     end
+  endtask
+
+  // Error capture and interrupt status must stay clear when no error was injected
+  task error_status_check();
+    bit [31:0] value;
+    int injected;
+    injected = 0;
+    for (int offset = 'h134; offset <= 'h140; offset += 4)
+      if (counter_adjust.exists(offset)) injected += counter_adjust[offset];
+    if (injected != 0) return;
+    reg_read(12'h044, value);
+    sb.check(value[1] == 1'b0, $sformatf(
+             "IRQ_STATUS.error set with no error injected (0x%08x)", value));
+    reg_read(12'h050, value);
+    sb.check(value[0] == 1'b0, $sformatf("ERR_INFO valid with no error injected (0x%08x)", value));
   endtask
 
   // Drain, compare everything and end the run
@@ -513,8 +533,9 @@ class tb_env;
     drain();
     $display("[%0d] final comparison of traces and write-backs", cycle);
     sb.final_checks();
-    dump_check();
+    if (compare_dump) dump_check();
     counter_check();
+    error_status_check();
     status("end");
     if (sb.failed != 0) $display("TEST %s FAILED (seed %0d)", test_name, seed);
     else $display("TEST %s PASSED (seed %0d)", test_name, seed);

@@ -5,6 +5,7 @@ class tb_mem_read;
   bit [7:0] id;
   bit [47:0] addr;
   longint due;
+  bit failed;
 
 endclass
 
@@ -16,6 +17,29 @@ class tb_mem_write;
   bit [63:0] strb;
   longint due;
   bit completed;
+  bit [1:0] resp;
+
+endclass
+
+// Armed SLVERR on one line, optionally only for a write carrying given data
+class tb_mem_fault;
+
+  bit read;
+  longint line_addr;
+  int count;
+  bit match_data;
+  bit [511:0] data;
+  bit [63:0] strb;
+
+endclass
+
+// SLVERR given on a handshake
+class tb_mem_error;
+
+  bit read;
+  bit [47:0] addr;
+  longint cycle;
+  tb_mem_write write;
 
 endclass
 
@@ -38,6 +62,14 @@ class tb_mem_model;
   int ar_ready_percent = 100;
   int aw_ready_percent = 100;
   int w_ready_percent = 100;
+
+  // Error injection, off unless a test arms it
+  int read_error_percent = 0;
+  int write_error_percent = 0;
+  tb_mem_fault faults[$];
+  tb_mem_error injected[$];
+  longint read_errors;
+  longint write_errors;
 
   // Sparse contents by line address
   bit [511:0] mem[longint];
@@ -100,8 +132,89 @@ class tb_mem_model;
     issued.delete();
     r_current = null;
     b_current = null;
+    faults.delete();
+    injected.delete();
+    read_errors  = 0;
+    write_errors = 0;
     epoch++;
     drive_idle();
+  endfunction
+
+  // Arm SLVERR on the next count R beats or B responses of one line
+  function void fail_read(bit [47:0] addr, int count = 1);
+    tb_mem_fault fault;
+    fault = new();
+    fault.read = 1'b1;
+    fault.line_addr = longint'(addr) >> 6;
+    fault.count = count;
+    faults.push_back(fault);
+  endfunction
+
+  function void fail_write(bit [47:0] addr, int count = 1);
+    tb_mem_fault fault;
+    fault = new();
+    fault.line_addr = longint'(addr) >> 6;
+    fault.count = count;
+    faults.push_back(fault);
+  endfunction
+
+  // Arm SLVERR on the write of one line whose strobed bytes carry data
+  function void fail_write_data(bit [47:0] addr, bit [511:0] data, bit [63:0] strb);
+    tb_mem_fault fault;
+    fault = new();
+    fault.line_addr = longint'(addr) >> 6;
+    fault.count = 1;
+    fault.match_data = 1'b1;
+    fault.data = data;
+    fault.strb = strb;
+    faults.push_back(fault);
+  endfunction
+
+  function int armed_faults();
+    return faults.size();
+  endfunction
+
+  function bit strobed_equal(bit [511:0] a, bit [511:0] b, bit [63:0] strb);
+    for (int i = 0; i < 64; i++) if (strb[i] && a[8*i+:8] != b[8*i+:8]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Decide whether a response fails, consuming an armed fault first
+  function bit pick_error(bit read, bit [47:0] addr, tb_mem_write write);
+    longint line_addr;
+    line_addr = longint'(addr) >> 6;
+    foreach (faults[i]) begin
+      if (faults[i].read != read || faults[i].line_addr != line_addr) continue;
+      if (faults[i].match_data && (write.strb != faults[i].strb || !strobed_equal(
+              write.data, faults[i].data, write.strb
+          )))
+        continue;
+      faults[i].count--;
+      if (faults[i].count <= 0) faults.delete(i);
+      return 1'b1;
+    end
+    if (read && read_error_percent != 0) return rng.chance(read_error_percent);
+    if (!read && write_error_percent != 0) return rng.chance(write_error_percent);
+    return 1'b0;
+  endfunction
+
+  // Fill a failed beat with a pattern that no correct read returns
+  function bit [511:0] poison(longint line_addr);
+    bit [511:0] value;
+    for (int i = 0; i < 16; i++) value[32*i+:32] = 32'hBAD0_0000 ^ 32'(line_addr[15:0]) ^ (i << 16);
+    return value;
+  endfunction
+
+  function void log_error(bit read, bit [47:0] addr, longint cycle, tb_mem_write write);
+    tb_mem_error record;
+    record = new();
+    record.read = read;
+    record.addr = addr;
+    record.cycle = cycle;
+    record.write = write;
+    injected.push_back(record);
+    if (read) read_errors++;
+    else write_errors++;
   endfunction
 
   function void start_window();
@@ -170,12 +283,14 @@ class tb_mem_model;
       foreach (reads[i]) if (reads[i].due <= cycle) ready.push_back(i);
       if (ready.size() != 0) begin
         r_current = reads[ready[rng.range(0, ready.size()-1)]];
-        vif.rdata = line_data(longint'(r_current.addr) >> 6);
+        r_current.failed = pick_error(1'b1, r_current.addr, null);
+        vif.rdata = r_current.failed ? poison(longint'(r_current.addr) >> 6) :
+            line_data(longint'(r_current.addr) >> 6);
       end
     end
     vif.rvalid = r_current != null;
     vif.rid = r_current != null ? r_current.id : '0;
-    vif.rresp = 2'b00;
+    vif.rresp = r_current != null && r_current.failed ? 2'b10 : 2'b00;
     vif.rlast = r_current != null;
 
     // Complete a due write, whose data lands in memory when B is presented
@@ -184,12 +299,15 @@ class tb_mem_model;
       foreach (writes[i]) if (writes[i].due <= cycle) ready.push_back(i);
       if (ready.size() != 0) begin
         b_current = writes[ready[rng.range(0, ready.size()-1)]];
-        apply(b_current);
+
+        // Leave memory unchanged under a failed write
+        b_current.resp = pick_error(1'b0, b_current.addr, b_current) ? 2'b10 : 2'b00;
+        if (b_current.resp == 2'b00) apply(b_current);
       end
     end
     vif.bvalid = b_current != null;
     vif.bid = b_current != null ? b_current.id : '0;
-    vif.bresp = 2'b00;
+    vif.bresp = b_current != null ? b_current.resp : 2'b00;
   endfunction
 
   function void apply(tb_mem_write write);
@@ -260,6 +378,7 @@ class tb_mem_model;
       end
       read_id_busy.delete(int'(r_current.id));
       count_line(line_reads, (longint'(r_current.addr) >> 6), -1);
+      if (r_current.failed) log_error(1'b1, r_current.addr, cycle, null);
       r_current = null;
       r_count++;
       window_r_count++;
@@ -311,6 +430,7 @@ class tb_mem_model;
       end
       write_id_busy.delete(int'(b_current.id));
       count_line(line_writes, (longint'(b_current.addr) >> 6), -1);
+      if (b_current.resp != 2'b00) log_error(1'b0, b_current.addr, cycle, b_current);
       b_current.completed = 1'b1;
       b_current = null;
       b_count++;

@@ -35,6 +35,7 @@ class tb_expected_writeback;
   longint line_addr;
   bit [511:0] data;
   int sequence_number;
+  int order;
   tb_mem_write write;
 
 endclass
@@ -112,7 +113,7 @@ class tb_scoreboard;
   endfunction
 
   // Forget everything in flight, as the slice does at reset
-  function void reset();
+  virtual function void reset();
     entries.delete();
     fed = 0;
     foreach (read_ids[i]) read_ids[i].delete();
@@ -180,6 +181,7 @@ class tb_scoreboard;
       record.line_addr = line_addr;
       record.data = data;
       record.sequence_number = writeback_count++;
+      record.order = order;
       writebacks.push_back(record);
       expected_by_line[line_addr].push_back(record);
     end
@@ -187,7 +189,7 @@ class tb_scoreboard;
     compare_traces();
   endfunction
 
-  function void feed_entry(tb_entry entry);
+  virtual function void feed_entry(tb_entry entry);
     case (entry.kind)
       ENTRY_READ:
       entry.expected_resp =
@@ -236,7 +238,7 @@ class tb_scoreboard;
     end
   endfunction
 
-  function void on_trace(bit [TRACE_W-1:0] bits);
+  virtual function void on_trace(bit [TRACE_W-1:0] bits);
     trace_t t;
     t = trace_t'(bits);
     trace_count++;
@@ -276,7 +278,7 @@ class tb_scoreboard;
   endfunction
 
   // Far writes against expected write-backs
-  function bit match_one(tb_mem_write write);
+  virtual function bit match_one(tb_mem_write write);
     longint line_addr;
     line_addr = (longint'(write.addr) >> 6);
     if (!expected_by_line.exists(line_addr)) return 1'b0;
@@ -362,6 +364,42 @@ class tb_scoreboard;
   endfunction
 
   // Upstream responses
+  virtual function void check_read(tb_entry entry, int id);
+    check(up.rdata == entry.expected_data, $sformatf(
+          "read %0d (ID %0d, %h) data\n    got      %h\n    expected %h",
+          entry.order,
+          id,
+          entry.addr,
+          up.rdata,
+          entry.expected_data
+          ));
+    check(up.rresp == 2'(entry.expected_resp) && up.rlast, $sformatf(
+          "read %0d (ID %0d, %h) RRESP %0d RLAST %0d, expected %0d and 1",
+          entry.order,
+          id,
+          entry.addr,
+          up.rresp,
+          up.rlast,
+          entry.expected_resp
+          ));
+  endfunction
+
+  virtual function void check_write(tb_entry entry, int id);
+    check(up.bresp == 2'(entry.expected_resp), $sformatf(
+          "write %0d (ID %0d, %h) BRESP %0d, expected %0d",
+          entry.order,
+          id,
+          entry.addr,
+          up.bresp,
+          entry.expected_resp
+          ));
+  endfunction
+
+  // Far memory must hold the latest write-back of a line unless an error left it undefined
+  virtual function bit far_line_defined(longint line_addr);
+    return 1'b1;
+  endfunction
+
   function void on_r();
     tb_entry entry;
     int id;
@@ -374,23 +412,7 @@ class tb_scoreboard;
     entry = entries[read_ids[id][0]];
     if (entry.kind == ENTRY_READ) begin
       feed_to(entry.order);
-      check(up.rdata == entry.expected_data, $sformatf(
-            "read %0d (ID %0d, %h) data\n    got      %h\n    expected %h",
-            entry.order,
-            id,
-            entry.addr,
-            up.rdata,
-            entry.expected_data
-            ));
-      check(up.rresp == 2'(entry.expected_resp) && up.rlast, $sformatf(
-            "read %0d (ID %0d, %h) RRESP %0d RLAST %0d, expected %0d and 1",
-            entry.order,
-            id,
-            entry.addr,
-            up.rresp,
-            up.rlast,
-            entry.expected_resp
-            ));
+      check_read(entry, id);
       entry.beats = 1;
     end else begin
       entry.beats++;
@@ -429,14 +451,7 @@ class tb_scoreboard;
     entry = entries[write_ids[id][0]];
     if (entry.kind == ENTRY_WRITE) begin
       feed_to(entry.order);
-      check(up.bresp == 2'(entry.expected_resp), $sformatf(
-            "write %0d (ID %0d, %h) BRESP %0d, expected %0d",
-            entry.order,
-            id,
-            entry.addr,
-            up.bresp,
-            entry.expected_resp
-            ));
+      check_write(entry, id);
     end else begin
       check(up.bresp == RESP_SLVERR && entry.beats == int'(entry.len) + 1, $sformatf(
             "illegal write %0d (ID %0d, %h len %0d) BRESP %0d after %0d beats",
@@ -627,8 +642,9 @@ class tb_scoreboard;
       end
       check(missing == 0, $sformatf("%0d expected write-backs missing", missing));
       foreach (last_data[line_addr])
-      check(far_mem.mem.exists(line_addr) && far_mem.mem[line_addr] == last_data[line_addr],
-            $sformatf("far memory at %h does not hold the latest write-back", line_addr << 6));
+      if (far_line_defined(line_addr))
+        check(far_mem.mem.exists(line_addr) && far_mem.mem[line_addr] == last_data[line_addr],
+              $sformatf("far memory at %h does not hold the latest write-back", line_addr << 6));
     end
   endfunction
 

@@ -10,6 +10,7 @@ package tb_test_pkg;
   `include "tb_tests_basic.svh"
   `include "tb_tests_review.svh"
   `include "tb_tests_targets.svh"
+  `include "tb_tests_errors.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -85,6 +86,26 @@ package tb_test_pkg;
       end
       "holes": begin
         tb_holes_test t = new(name, env);
+        test = t;
+      end
+      "err_near_read": begin
+        tb_err_near_read_test t = new(name, env);
+        test = t;
+      end
+      "err_near_write": begin
+        tb_err_near_write_test t = new(name, env);
+        test = t;
+      end
+      "err_far_write": begin
+        tb_err_far_write_test t = new(name, env);
+        test = t;
+      end
+      "err_far_read": begin
+        tb_err_far_read_test t = new(name, env);
+        test = t;
+      end
+      "err_reset": begin
+        tb_err_reset_test t = new(name, env);
         test = t;
       end
       default: test = null;
