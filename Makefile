@@ -82,6 +82,10 @@ formal:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# Full-size synthesis and slow-corner timing on ASAP7 (outside CI)
+synth:
+	@bash syn/synth.sh $(abspath $(BUILD))/synth
+
 # Murphi ordering models (outside CI)
 model:
 	@bash dv/scripts/run_models.sh

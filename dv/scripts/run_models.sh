@@ -11,7 +11,7 @@ command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install 
 for model in dv/murphi/*.m; do
   name=$(basename "$model" .m)
   echo "model: $name"
-  rumur --output "$out/$name.c" "$model"
+  rumur --threads 2 --output "$out/$name.c" "$model"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
   timeout 600 "$out/$name" | tee "$out/$name.log" | tail -n 20
 done

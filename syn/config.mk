@@ -1,0 +1,46 @@
+# Porgy-LLC slice synthesis
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= plc_slice
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+PLC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PLC_FILE_LIST ?= rtl/plc_slice.f
+
+# Expand the file list
+# Entries are relative to the repository root, and nested lists are read in place. The
+# flow expands every variable once with no arguments, so an empty list is skipped.
+plc_path = $(if $(filter /%,$(1)),$(1),$(PLC_ROOT)/$(1))
+plc_expand = $(if $(1),$(if $(wildcard $(call plc_path,$(1))),,$(error file list $(1) not found))$(foreach entry,$(shell sed -e 's|//.*||' -e 's|^-f[[:space:]]*|@|' $(call plc_path,$(1))),$(if $(filter @%,$(entry)),$(call plc_expand,$(patsubst @%,%,$(entry))),$(entry))))
+plc_unique = $(if $(1),$(firstword $(1)) $(call plc_unique,$(filter-out $(firstword $(1)),$(1))))
+
+PLC_ENTRIES := $(call plc_unique,$(call plc_expand,$(PLC_FILE_LIST)))
+
+export VERILOG_FILES = $(foreach file,$(filter-out +%,$(PLC_ENTRIES)),$(call plc_path,$(file)))
+export VERILOG_INCLUDE_DIRS = $(foreach dir,$(patsubst +incdir+%,%,$(filter +incdir+%,$(PLC_ENTRIES))),$(call plc_path,$(dir)))
+export VERILOG_DEFINES ?=
+export SDC_FILE = $(PLC_ROOT)/syn/constraint.sdc
+
+# Front end
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Map each module on its own, because abc did not finish the flattened slice in 90 minutes
+export SYNTH_HIERARCHICAL ?= 1
+
+# RAM macros
+PLC_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+             fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PLC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PLC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Adder mapping
+export ADDER_MAP_FILE =

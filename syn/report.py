@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+# Synthesis results summary
+
+import re
+import sys
+from pathlib import Path
+
+MACRO = re.compile(r"fake(ram|regfile)")
+PIN = re.compile(r"^\s*-?[\d.]+\s+-?[\d.]+ [v^] (\S+)/\S+ \((\S+)\)$")
+
+
+def fail(message):
+    print(f"report: {message}")
+    sys.exit(1)
+
+
+def read(folder, name):
+    path = folder / name
+    if not path.is_file():
+        fail(f"{path} is missing")
+    return path.read_text().splitlines()
+
+
+def cell_counts(lines):
+    total = None
+    types = {}
+    for number, line in enumerate(lines, 1):
+        if total is None:
+            match = re.match(r"^\s*(\d+)\s+\S+\s+cells$", line)
+            if match:
+                total = int(match.group(1))
+            continue
+        if not line.strip():
+            break
+        match = re.match(r"^\s*(\d+)\s+[\d.E+-]+\s+(\S+)$", line)
+        if not match:
+            fail(f"synth_stat.txt line {number} can't be parsed: {line.strip()}")
+        types[match.group(2)] = int(match.group(1))
+    if total is None or not types:
+        fail("synth_stat.txt has no cell table")
+    return total, types
+
+
+def worst_slack(lines):
+    for line in lines:
+        match = re.match(r"^worst slack max (\S+)$", line)
+        if match:
+            return float(match.group(1))
+    fail("sta_summary.txt has no worst setup slack")
+
+
+def unit_registers(lines):
+    counts = {}
+    for number, line in enumerate(lines, 1):
+        match = re.match(r"^(\S+) (\d+)$", line)
+        if not match:
+            fail(f"sta_units.txt line {number} can't be parsed: {line.strip()}")
+        counts[match.group(1)] = int(match.group(2))
+    if not counts:
+        fail("sta_units.txt is empty")
+    return counts
+
+
+# Drop bit indices and the flop suffix so a bus reads as one register
+def register(name):
+    name = name.split("$")[0]
+    return re.sub(r"\[\d+\]", "", name)
+
+
+def unit(name):
+    return name.split(".")[0] if "." in name else "top"
+
+
+def paths(lines):
+    result = []
+    path = None
+    for number, line in enumerate(lines, 1):
+        if line.startswith("Startpoint: "):
+            path = {"start": line.split()[1], "cells": [], "arrived": False}
+        elif path is None:
+            continue
+        elif line.startswith("Endpoint: "):
+            path["end"] = line.split()[1]
+        elif "data arrival time" in line:
+            path["arrived"] = True
+        elif not path["arrived"] and PIN.match(line):
+            path["cells"].append(PIN.match(line).group(1))
+        elif line.strip().endswith("slack (MET)") or line.strip().endswith("slack (VIOLATED)"):
+            try:
+                path["slack"] = float(line.split()[0])
+            except ValueError:
+                fail(f"sta_paths.txt line {number} can't be parsed: {line.strip()}")
+            if "end" not in path or not path["arrived"]:
+                fail(f"sta_paths.txt path ending at line {number} is incomplete")
+            result.append(path)
+            path = None
+    if not result:
+        fail("sta_paths.txt has no paths")
+    return result
+
+
+# Count the cells between the launching register or port and the capturing pin
+def depth(path):
+    return len([cell for cell in path["cells"] if cell not in (path["start"], path["end"])])
+
+
+def main():
+    folder = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
+    total, types = cell_counts(read(folder, "synth_stat.txt"))
+    slack = worst_slack(read(folder, "sta_summary.txt"))
+    problems = [line for line in read(folder, "sta_check.txt") if line.strip()]
+    worst = paths(read(folder, "sta_paths.txt"))
+    failing = [line for line in read(folder, "sta_endpoints.txt") if "VIOLATED" in line]
+    registers = unit_registers(read(folder, "sta_units.txt"))
+
+    # Print cells and macros
+    macros = {name: count for name, count in types.items() if MACRO.match(name)}
+    print(f"cells: {total}")
+    print(f"macros: {sum(macros.values())}")
+    for name, count in sorted(macros.items()):
+        print(f"  {name}: {count}")
+
+    # Print registers by unit
+    print("registers and macros by unit:")
+    for name, count in sorted(registers.items(), key=lambda item: -item[1]):
+        print(f"  {name}: {count}")
+
+    # Print setup slack
+    print(f"worst setup slack: {slack:.1f} ps")
+    print(f"failing endpoints: {len(failing)}")
+    by_unit = {}
+    for line in failing:
+        name = unit(line.split()[0])
+        by_unit[name] = by_unit.get(name, 0) + 1
+    for name, count in sorted(by_unit.items(), key=lambda item: -item[1]):
+        print(f"  {name}: {count}")
+
+    # Print the worst path of each register pair
+    print("worst paths (slack ps, depth, start, end):")
+    seen = set()
+    for path in worst:
+        key = (register(path["start"]), register(path["end"]))
+        if key in seen:
+            continue
+        seen.add(key)
+        print(f"  {path['slack']:8.1f} {depth(path):3d}  {path['start']}  ->  {path['end']}")
+        if len(seen) == 10:
+            break
+
+    # Fail on missing constraints
+    if problems:
+        print("constraint problems:")
+        for line in problems:
+            print(f"  {line}")
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,49 @@
+# Post-synthesis timing
+
+set reports $::env(STA_REPORTS)
+
+# Load the netlist
+puts "sta: reading libraries"
+foreach lib $::env(STA_LIB_FILES) {
+  read_liberty $lib
+}
+puts "sta: reading $::env(STA_NETLIST)"
+read_verilog $::env(STA_NETLIST)
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
+
+# Time data pins only
+# Recovery and removal checks are left out because the reset tree is not buffered until
+# placement.
+set sta_recovery_removal_checks_enabled 0
+
+# Check constraints
+puts "sta: checking constraints"
+check_setup -verbose > $reports/sta_check.txt
+
+# Report setup timing
+puts "sta: reporting setup paths"
+report_worst_slack -max -digits 1 > $reports/sta_summary.txt
+report_tns -max -digits 1 >> $reports/sta_summary.txt
+report_checks -path_delay max -group_path_count 200 -digits 1 -no_line_splits \
+  > $reports/sta_paths.txt
+report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end -digits 1 \
+  > $reports/sta_endpoints.txt
+
+# Count registers per unit
+puts "sta: counting registers"
+set units [dict create]
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {[string first . $name] > 0} {
+    dict incr units [lindex [split $name .] 0]
+  } else {
+    dict incr units top
+  }
+}
+set file [open $reports/sta_units.txt w]
+dict for {unit count} $units {
+  puts $file "$unit $count"
+}
+close $file
+puts "sta: done"
