@@ -95,9 +95,9 @@ Units
        when the chain allows and issues their far writes.
    * - Near scheduler
      - ``plc_near_sched``
-     - Takes near operations from the hold queue, the tag pipeline, the miss engine and
-       the write-back engine, in that fixed priority, and keeps per-slot order on the
-       near port.
+     - Takes near operations from the tag pipeline, the hold queue, the miss engine and
+       the write-back engine in round-robin order, keeps up to 8 of them waiting and
+       issues out of order across slots while keeping per-slot order on the near port.
    * - Far scheduler
      - ``plc_far_sched``
      - Far reads into the far read buffer and far writes from the write-back buffer.
@@ -126,37 +126,53 @@ below are the ones the units rely on.
 #. The tag pipeline applies the effect of every entry on tags, line states, ranks and the
    predictor in acceptance order and never reorders two entries.
 #. A structural decision (super-block miss, block miss or maintenance eviction) stalls the
-   whole pipeline until its new layout is written, which takes at most 8 cycles. A stall
-   for a resource (MSHR, victim group, hold queue or near queue) also stalls the whole
-   pipeline. Hits never stall it.
-#. A decision hands at most one MSHR allocation and one victim group, in the same cycle.
-   Every block miss takes a new MSHR chained behind the older operations of its set. The
-   miss engine never merges a block miss into an older MSHR.
+   whole pipeline until its new layout is written, which takes about 7 to 8 cycles for a
+   super-block miss. A stall for a resource (MSHR, victim group, hold queue or near
+   queue) also stalls the whole pipeline. Hits never stall it.
+#. Because of that stall, the stage 3 CAM lookup of a younger request comes at least one
+   cycle after the MSHR allocation of an older decision at stage 4 and always sees the
+   new entry.
+#. A decision hands at most one MSHR allocation, one victim group and one hold insert.
+   The three hand-offs are raised together, and only when every receiver is ready, so a
+   hand-off is never raised and then withdrawn. Every block miss takes a new MSHR
+   chained behind the older operations of its set. The miss engine never merges a block
+   miss into an older MSHR.
 #. A request is held when its line is pending in a live CAM entry, and it is tagged with
    the youngest MSHR that moves the line. The demanded request of a miss is held on its
    own new MSHR. A CAM entry lives until its MSHR retires, and an MSHR retires only after
    it has raised ``op_ready`` and none of its requests is left in the hold queue. A
    younger request to the line is therefore held behind the older ones and released
    after them.
+#. An MSHR can retire after a younger request has found it at the stage 3 lookup and
+   before that request reaches stage 4. Stage 4 then sends the request to the near
+   scheduler as a hit, because its line is already in place. Retirement is not delayed
+   for such a request, because a stalled stage 4 request could then wait on a hold queue
+   filled by a younger MSHR of the same set.
 #. Within one set, an operation hands its near operations only after every older
    operation of the set has finished handing, including the release of every request
    held on an older MSHR.
-#. The near scheduler issues in the order it accepted. A read of a slot waits for the B
-   of every older write of that slot. A write waits for the R of every older read and the
-   B of every older write of that slot.
-#. An MSHR issues far reads only after every victim group that was live at its
-   allocation and contains its super-block has received all its far B responses. This
-   lets far reads see written-back data and keeps the far writes of one line in order.
-   Far read buffer entries are reserved in MSHR allocation order, and an MSHR reserves
-   only after every older MSHR has reserved all of its far reads.
+#. Each cycle the near scheduler issues the oldest ready read and the oldest ready write.
+   An operation may pass older operations of other slots but never an older operation of
+   its own slot. A read of a slot waits for the B of every older write of that slot. A
+   write waits for the R of every older read and the B of every older write of that
+   slot.
+#. An MSHR issues no far read and does not raise ``op_ready`` until every victim group
+   that was live at its allocation and contains its super-block has received all its far
+   B responses. This lets far reads see written-back data and keeps the far writes of
+   one line in order, also when the MSHR issues no far read (a full write with a
+   one-line footprint). Far read buffer entries are reserved one at a time in MSHR
+   allocation order, and an MSHR reserves only after every older MSHR has reserved all
+   of its far reads.
 #. Every read answers through the response buffer entry reserved at its acceptance. A
    held read is released to the near scheduler after its fill has been handed, and a far
-   read buffer entry is freed when the near scheduler writes it into the row. No far
-   read buffer entry or MSHR waits for the upstream RREADY.
+   read buffer entry is freed when the near scheduler writes it into the row. Held reads
+   are not answered from the far read buffer, so a held read waits for the whole fill.
+   No far read buffer entry or MSHR waits for the upstream RREADY.
 #. A write is acknowledged when its near write returns its B.
 
 Far reads are not forwarded from the write-back buffer. A far read of a line with an older
-write-back waits for that write-back to finish, and ``FAR_FORWARDS`` stays at zero.
+write-back waits for that write-back to finish, and ``FAR_FORWARDS`` stays at zero. The
+near scheduler does not prefer an open row, so near accesses are not batched per row.
 
 Buffers and resources
 =====================
@@ -173,7 +189,7 @@ Buffers and resources
    * - Tags
      - ``SETS`` in 8 banks by low set bits
      - One set
-     - 1P, per-bank write buffer with read forwarding
+     - 1P, two-entry write buffer per bank with read forwarding
      - Tag pipeline
      - None
    * - History table
@@ -192,7 +208,7 @@ Buffers and resources
      - 160
      - 512
      - 1R1W
-     - Every far read, in MSHR order
+     - Every far read, one at a time in MSHR order
      - Fill written to the row
    * - Write-data buffer
      - 32
@@ -237,7 +253,14 @@ Buffers and resources
      - Every request on a pending line
      - Release
 
-At most 64 near reads, 32 near writes and 160 far reads are outstanding.
+At most 64 near reads, 64 near writes and 160 far reads are outstanding.
+
+A tag write goes straight to its bank unless stage 1 reads that bank in the same cycle.
+It is then placed in the bank's write buffer, which forwards it to later reads. A read
+of a bank is refused while the buffer could not take the two writes that may already be
+between that read and its own write, so with two entries the next read of the bank
+waits one cycle for the buffer to drain. Four entries per bank would avoid that wait but
+take 47,616 flip-flops.
 
 Budgets
 =======
@@ -253,13 +276,15 @@ Budgets
    * - Hit throughput
      - Every stage of the hit path takes one line per cycle. Eight tag banks with write
        buffers remove most read and write conflicts, which leaves margin over 0.9
-       responses per cycle.
+       responses per cycle. A read delayed by a buffered tag write takes one cycle more
+       than the hit path below, which can exceed the latency target under full hit load.
    * - Far read channel
      - 160 reads over 150 cycles allow 1.07 lines per cycle. At 16-line footprints, 90%
        busy needs one super-block miss every 17.8 cycles, with about 11 MSHRs busy. A
        stream that also reads its footprint lines spends 16 pipeline cycles per
        super-block, so the decision stall must stay below 1.8 cycles per miss. With the
-       present stall of up to 8 cycles the channel is capped near 67%.
+       present stall of 7 to 8 cycles such a stream is capped near 67%. It is held lower
+       still by the 32-entry hold queue, because its reads wait for the whole fill.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer

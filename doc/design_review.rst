@@ -4,11 +4,13 @@ Design Review
 
 The plan of the slice was reviewed before design work by reviewers who had only the
 requirements and the plan, and the revised plan was reviewed a second time in the same
-way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Each
-row gives the failing case, its severity, the fix in the design or the reason for none,
-and the test or run that covers it. Tests are named by their testbench names, and the
-Murphi models run with ``make model``. Later work that changes the architecture is
-reviewed the same way and adds rows here.
+way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows M1
+to M3 are ordering faults in the implementation that the Murphi models and the top-level
+tests found after both reviews. Each row gives the failing case, its severity, the fix in
+the design or the reason for none, and the test or run that covers it with its outcome.
+Tests are named by their testbench names, and the Murphi models run with ``make model``.
+A failing test that is marked listed is a known issue in ``known_failures.txt``. Later
+work that changes the architecture is reviewed the same way and adds rows here.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +31,8 @@ reviewed the same way and adds rows here.
      - The hazard CAM has an entry per super-block per operation, two per MSHR. A held
        request is tagged with the youngest MSHR that moves its line and is released only
        by that MSHR.
-     - ``r1_two_ops_one_line``, pipeline Murphi model
+     - ``r1_two_ops_one_line`` passes. Both Murphi models find the case with the rule
+       taken out.
    * - R2
      - ``S`` is filling in M1. A flush step evicts dirty ``V`` after ``S`` and creates
        a victim record chained behind M1. A block miss on the top line of ``S`` grows
@@ -41,7 +44,8 @@ reviewed the same way and adds rows here.
        The design never merges a block miss into an older MSHR. Every block miss takes a
        new MSHR chained behind the older operations of its set. The merge cannot
        happen.
-     - ``r2_merge_flush``, message Murphi model
+     - ``r2_merge_flush`` passes. The message model finds the case with the rule taken
+       out.
    * - R3
      - ``N`` is filling a 48-line footprint and a write to line 40 of ``N`` is held. A
        block miss on ``S`` evicts ``N``. The far read of line 40 waits for the victim
@@ -50,7 +54,8 @@ reviewed the same way and adds rows here.
      - Deadlock
      - A far read waits only for victim groups that were live when its own MSHR was
        allocated, so the eviction of its own allocation never blocks it.
-     - ``r3_own_victim``, message Murphi model deadlock check
+     - ``r3_own_victim`` passes. The message model reports a deadlock with the rule
+       taken out.
    * - R4
      - ``Y`` is evicted with line ``X`` dirty (D1), and its record waits. ``X`` is read
        again, forwarded D1, written with D2 and evicted again by a flush. A later read of
@@ -59,10 +64,10 @@ reviewed the same way and adds rows here.
      - Stale data and data loss
      - The design does not forward from the write-back buffer. A far read waits until
        every older live victim group of its super-block has all its far B responses,
-       which also keeps the far writes of one line in order. A read that meets a line in
-       the write-back buffer therefore waits instead of being forwarded, which is a known
-       limitation.
-     - ``r4_two_records`` with the far model reordering writes, message Murphi model
+       A read that meets a line in the write-back buffer therefore waits instead of being
+       forwarded, which is a known limitation. Row M1 keeps the far writes of one line in
+       order when no far read is issued.
+     - ``r4_two_records`` passes on both seeds with the far model reordering writes.
    * - R5
      - ``S`` is evicted by a miss and its record waits in the chain. A flush over the
        range of ``S`` then finds nothing resident and clears busy while a dirty line of
@@ -70,7 +75,7 @@ reviewed the same way and adds rows here.
      - Data loss after software trusts the flush
      - Busy clears only when every victim group decided before the last step of the walk
        has its far B responses.
-     - ``r5_flush_busy``
+     - ``r5_flush_busy`` passes on both seeds.
    * - R6
      - The far read of line 7 of a 16-line super-block fails and the line is dropped.
        Lines 8 to 15 then map one slot lower and return wrong data with OKAY, and the old
@@ -79,37 +84,44 @@ reviewed the same way and adds rows here.
      - A far read error evicts the whole super-block with an ordered repair step and
        answers SLVERR to the requests on the failed line. This is not built yet. The
        rules are in Porgy-LLC Slice Interface, section Errors.
-     - None yet
+     - ``err_far_read`` fails, listed.
    * - R7
      - With 0.9 dirty lines per cycle held for a 41-cycle near read and a 150-cycle far
        write, the write-back buffer needs about 172 entries. The planned 32 entries carry
        0.17 lines per cycle.
      - Far read target missed on dirty streams
-     - The write-back buffer has 192 entries.
-     - ``miss_stream`` with dirty victims, figure reported
+     - The write-back buffer has 192 entries. The dirty-victim stream is now limited by
+       the 32-entry write-data buffer, which fills with full writes held on a fill.
+     - ``miss_stream`` passes on its checked figure. The dirty-victim phase reaches 0.126
+       busy, listed as a known issue.
    * - R8
      - Reads served through the near port after their fill live about 240 cycles. At one
        super-block miss per 17.8 cycles that needs about 207 response buffer entries
        against the planned 128.
      - Far read target missed
      - The response buffer has 256 entries. Every read, including the reads of pending
-       lines, is answered through its reserved entry after the fill.
-     - ``miss_stream`` with footprint reads, figure reported
+       lines, is answered through its reserved entry after the fill. The stream is now
+       limited by the 32-entry hold queue, because a held read waits about 180 cycles for
+       the whole fill and is not answered from the far read buffer.
+     - ``miss_stream`` passes on its checked figure. The footprint phase reaches 0.177
+       busy, listed as a known issue.
    * - R9
      - The hit latency split had no slack and counted the registered read of the
        response buffer as free, which gives 49 to 50 cycles against 48.
      - Hit latency target missed
      - The cycle budget is fixed in Porgy-LLC Slice Design, section Budgets. A near R beat that heads its
        ID goes straight to the R output register, which gives near latency + 7.
-     - ``hit_stream``, on an idle slice and under full hit load
+     - ``hit_stream`` passes with 46 cycles on an idle slice and a mean of 46.0 under
+       load. A few loaded hits take 49 cycles, listed as a known issue, because the
+       two-entry tag-bank write buffer delays a read by a cycle.
    * - R10
      - The rule for a reachable hole-slot figure was wrong both ways. Equal 30-line
        footprints leave 6% holes at 8 tags, equal 52-line footprints leave 19%, and a
        mix of 20, 40 and 60 lines gave 10.6% on the placement rule.
      - Target unreachable or met trivially
-     - The workload classes are to be fixed in the specification after the reference
-       model shows the target is reachable with them.
-     - Holes target test, with the figure of the reference model beside the slice
+     - The workload is fixed in Porgy-LLC Slice Interface, section Hole-slot workload,
+       as three classes of 16, 32 and 64 lines. The reference model gives 6.36% on it.
+     - ``holes`` passes at 6.36%, equal to the reference model at every sample.
    * - R11
      - Because near AXI does not order a read against a write, a read hit right after a
        write to the same line waits about 40 cycles for the near B of the write.
@@ -118,7 +130,7 @@ reviewed the same way and adds rows here.
        path and a third reader of that buffer. The latency target is defined for hits
        with no write in flight to the line, and these waits are counted in
        ``RAW_WAITS``.
-     - ``r11_raw``, which checks the wait, the data and the counter
+     - ``r11_raw`` passes. It checks the wait, the data and the counter.
    * - S1
      - A write W1 to a line of neighbor ``N`` is held while ``N`` is relocated. The move
        reports the line in place while a younger request to it is in stage 4, which then
@@ -128,7 +140,8 @@ reviewed the same way and adds rows here.
      - A CAM entry lives until its MSHR retires, and an MSHR retires only once none of
        its requests is left in the hold queue. The younger request still finds the line
        pending, is held behind W1 and is released after it in age order.
-     - ``c1_overtake``
+     - Handled. ``c1_overtake`` passes, and the message model finds the case when the
+       CAM entry is dropped at ``op_ready``.
    * - S2
      - A master holds RREADY low after 16 read misses, and each demanded line pins its
        far read buffer entry and MSHR until the R transfer. A 17th miss stalls the tag
@@ -137,7 +150,7 @@ reviewed the same way and adds rows here.
      - Deadlock, memory ports stalled by upstream backpressure
      - All read data goes through the response buffer entry reserved at acceptance. No
        far read buffer entry or MSHR waits for RREADY.
-     - ``c2_rready_low``
+     - Handled. ``c2_rready_low`` passes.
    * - S3
      - A fill P is in flight in a set, and a flush evicts ``A`` whose line a0 is dirty.
        A read of a0 allocates MSHR O, whose far read waits for the read-out of a0.
@@ -145,44 +158,76 @@ reviewed the same way and adds rows here.
        entries and can only drain after O. O then finds no free entry.
      - Deadlock
      - Far read buffer entries are reserved in MSHR allocation order. An MSHR reserves
-       only after every older MSHR has reserved all its far reads. O is therefore served
-       before the younger misses.
-     - ``c3_frb_deadlock``
+       one at a time and only after every older MSHR has reserved all its far reads. O is
+       therefore served before the younger misses.
+     - Handled. ``c3_frb_deadlock`` passes, and the message model reports a deadlock
+       with the rule taken out.
    * - S4
      - A stream that reads its footprint lines spends 16 pipeline cycles per super-block
        miss. With the 8-cycle decision stall that is 24 cycles per 16 far reads, or 67%
        busy against the 90% target, which leaves only 1.8 stall cycles per miss.
      - Far read target missed
-     - Still open. The pipeline stalls as a whole for every structural decision. It is
-       listed as a known issue.
-     - ``miss_stream``
+     - Still open. The pipeline stalls as a whole for about 7 to 8 cycles on every
+       super-block miss. The pure miss stream meets the target, but the stall remains a
+       limit for streams that also read their footprints. Listed as a known issue.
+     - ``miss_stream`` passes at 0.942 busy on the pure miss stream.
    * - S5
      - Sixteen read misses hold every MSHR and every far read fails. A 17th miss waits in
        the pipeline for an MSHR, and the repair steps queue behind it. Keeping the MSHRs
        hangs the slice, and freeing them at the error lets a read decided before the
        repair return old slot contents with OKAY.
      - Hang, or wrong data with OKAY
-     - Error handling is not built yet. The specification requires the MSHR to be kept
-       until its repair is decided, SLVERR for requests to the failed line, repairs that
-       pass a request stalled for a resource and a victim record reserved per MSHR.
-     - None yet
+     - Not built yet. Porgy-LLC Slice Interface, section Errors, requires the MSHR to be
+       kept until its repair is decided, SLVERR for requests to the failed line, repairs
+       that pass a request stalled for a resource and a victim record reserved per MSHR.
+     - Planned in Porgy-LLC Test Plan. ``err_far_read`` fails, listed.
    * - S6
      - A full write to a line that a super-block miss is still fetching is answered OKAY
        at once. The far read of that line then fails, and the repair writes back only
        the other dirty lines and drops the acknowledged write.
      - Loss of an acknowledged write
-     - Error handling is not built yet. The specification requires a full write to a
-       pending line to replace the failed fill data, to be written to its slot in order
+     - Not built yet. Porgy-LLC Slice Interface, section Errors, requires a full write to
+       a pending line to replace the failed fill data, to be written to its slot in order
        and to be written back by the repair.
-     - None yet
+     - Planned in Porgy-LLC Test Plan. ``err_far_read`` fails, listed.
+   * - M1
+     - A full write to an absent line with a one-line footprint issues no far read, so
+       its MSHR never waited for the older victim groups of its super-block. Two
+       write-backs of one line could then be outstanding together and complete out of
+       order.
+     - Far memory keeps the older data
+     - The whole MSHR, not only its far reads, waits for every older live victim group of
+       its super-block before it raises ``op_ready``.
+     - ``r4_two_records`` passes. The message model finds the case with the rule taken
+       out.
+   * - M2
+     - An MSHR retires between the CAM lookup of a request at stage 3 and its hold insert
+       at stage 4, and the request is held on a dead MSHR. A first fix that kept the MSHR
+       from retiring while such a request waited deadlocked against a hold queue filled
+       by a younger MSHR of the same set.
+     - Hang or stale data
+     - The MSHR may retire. A stage 4 request whose MSHR is no longer busy is sent to the
+       near scheduler as a hit, because its line is in place.
+     - The pipeline model, the miss engine unit test, ``random`` and the review tests
+       pass.
+   * - M3
+     - A decision raised its hold hand-off before the hold queue was ready and could then
+       withdraw it.
+     - Assertion failure, lost held request
+     - The MSHR, victim group and hold hand-offs of a decision are raised together, and
+       only when every receiver is ready.
+     - ``illegal`` seed 2 (``PLC_SETS=64``), which had hit the stability assertion of the
+       hold queue, passes.
 
 Known issues
 ============
 
 The following cases stay open in the current design:
 
-* The whole pipeline stalls for every structural decision, which caps the far read
-  channel below its target (S4).
+* The whole pipeline stalls for every structural decision, which limits streams that also
+  read their footprints (S4).
+* Held reads are not answered from the far read buffer, and the 32-entry hold queue and
+  write-data buffer limit the far read channel on the streams of R7 and R8.
 * Far reads are not forwarded from the write-back buffer. A read of a line that is being
   written back waits for the far B (R4).
 * The repair step and the other error rules are not built (R6, S5, S6).

@@ -2,8 +2,10 @@
 Porgy-LLC Mutation Testing
 ==========================
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults in the RTL of the
-units. Each one is a deliberate test bug. It is applied only to a copy of the design in the
+The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults in the RTL of the
+units. Thirty were drawn first. Rows m10 and m11 left the table when later RTL changes
+removed their lines, and a second draw under the seed ``porgy-llc-mutants-2`` added m31
+and m32. Each one is a deliberate test bug. It is applied only to a copy of the design in the
 build folder and never to ``rtl/``, and no switch in the product selects it. A mutant is
 run against the one test that should catch it, and you learn from the outcome whether that
 test can see a fault on the line.
@@ -142,7 +144,7 @@ Table columns
    * - Column
      - Contents
    * - id
-     - Row name (``m01`` to ``m30``)
+     - Row name (``m01`` to ``m32``)
    * - unit
      - Module whose file holds the line
    * - file
@@ -193,4 +195,19 @@ Tests
 Results
 =======
 
-The committed table has not been run yet.
+The rows whose test is a unit testbench (21 of the 30) have been run with
+``make mutants``. The rows of the top-level testbench have not been reported yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Rows
+   * - killed
+     - m01 to m09, m12, m14, m17 to m19, m26 to m29
+   * - survived, waived
+     - m10 and m13, both reset values that no test can observe (reasons in
+       ``dv/mutants/waivers.tsv``)
+   * - line gone
+     - m11, whose line was removed from the miss engine, so the row leaves the table

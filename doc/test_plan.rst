@@ -1,0 +1,357 @@
+===================
+Porgy-LLC Test Plan
+===================
+
+The slice is verified at three levels. Unit testbenches drive one unit against its own
+model, the top-level testbench drives the whole slice against the C reference model, and
+the Murphi models and the victim selector proofs check rules that simulation reaches
+only by chance. Every test is self-checking, runs on a fixed seed and ends with a line
+``N passed, N failed``.
+
+Top-level testbench
+===================
+
+The testbench (``dv/tb``) drives the upstream AXI4 and APB4 ports with bus-functional
+models and answers the near and far ports with memory models that have their own
+latency, jitter, ready patterns and error injection. The default near latency is 40
+cycles and the default far latency is 150 cycles. Every accepted entry is passed to the
+reference model over DPI in acceptance order. At the end of a test the slice is drained,
+and the testbench compares every response and its data, the decision trace, the far
+write-backs, the tag dump, the counters and the error status with the model. The tag
+dump is compared only in runs without injected errors.
+
+You run the regression with ``make test-top``. The list ``dv/tests/cases/regression.txt``
+gives each run as test, seed, defines and run arguments. To run one test by hand, you
+build the testbench as the runner does and start it with ``+test=<name> +seed=<n>``. A
+test listed in ``dv/tests/cases/known_failures.txt`` is reported as ``KNOWN`` and does not
+fail the run.
+
+Traffic and register tests
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 34 16
+
+   * - Test
+     - Drives
+     - Checks
+     - Status
+   * - ``smoke``
+     - Register reads after reset, a miss and hits on its footprint, full and partial
+       writes, a block miss and a write miss, on four geometries
+     - Reset values, data, refused register writes
+     - Passes
+   * - ``random``
+     - 3,000 mixed requests over 4 sets and ``TAGS`` + 6 super-blocks with
+       configuration markers and memory jitter, on five geometries
+     - Everything against the model
+     - Passes
+   * - ``backpressure``
+     - ``random`` traffic with random ready on every port and R and B backpressure
+     - Everything against the model
+     - Passes
+   * - ``reset``
+     - Resets in mid-traffic and during the array walk, with a read and an APB read
+       queued while reset is held
+     - The APB read starts in the first cycle after reset and ends within 3 cycles, and
+       the first read is accepted within ``SETS``/8 + 520 cycles
+     - Passes
+   * - ``illegal``
+     - Legal, illegal and exclusive requests on shared IDs, and APB access errors
+     - SLVERR answers, per-ID order, PSLVERR on refused register accesses
+     - Passes
+   * - ``flush``
+     - Flush on a quiet slice, invalidate of dirty lines, and both under traffic
+     - Written lines read back equal far memory, invalidated lines are dropped
+     - Passes
+
+Performance tests
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 34 16
+
+   * - Test
+     - Drives
+     - Checks
+     - Status
+   * - ``hit_stream``
+     - A 16-line super-block in every set, eight hits on an idle slice, then
+       back-to-back hits over every set in shuffled order
+     - Idle hit latency and loaded mean latency at most near latency + 8, at least 0.9
+       responses per cycle. The loaded maximum is reported.
+     - Passes
+   * - ``miss_stream``
+     - 1,024 super-block misses with 16-line footprints, then streams that read every
+       footprint line and that evict dirty super-blocks
+     - Far read channel busy at least 0.90 on the first stream. The other two figures
+       are reported.
+     - Passes
+   * - ``holes``
+     - The hole-slot workload of Porgy-LLC Slice Interface on 64 sets
+     - ``HOLE_SLOTS`` equals the model at every sample, and the mean is below 10%
+     - Passes
+
+Review tests
+------------
+
+Each test replays one case of Design Review in several sets or with both kinds of write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 12 22
+
+   * - Test
+     - Drives
+     - Row
+     - Status
+   * - ``r1_two_ops_one_line``
+     - A fill and a shift that both move line 8, with reads and writes held on each
+     - R1
+     - Passes
+   * - ``r2_merge_flush``
+     - A flush of dirty ``V`` behind the fill of ``S``, then a block miss of ``S`` into
+       the slots of ``V``
+     - R2
+     - Passes
+   * - ``r3_own_victim``
+     - A block miss of ``S`` that evicts ``N`` while ``N`` fills and holds a write
+     - R3
+     - Passes
+   * - ``r4_two_records``
+     - Line 5 of ``Y`` evicted dirty twice while the far model reorders writes
+     - R4, M1
+     - Passes
+   * - ``r5_flush_busy``
+     - A flush over an evicted super-block whose far B is delayed
+     - R5
+     - Passes
+   * - ``r11_raw``
+     - A read right after a write to the same line, eight times
+     - R11
+     - Passes
+   * - ``c1_overtake``
+     - Requests to a relocating neighbor with a write held on it
+     - S1
+     - Passes
+   * - ``c2_rready_low``
+     - 16 read misses with RREADY low, then 32 writes
+     - S2
+     - Passes
+   * - ``c3_frb_deadlock``
+     - A fill, a flush of a dirty line, its refetch and three 64-line misses in one set
+     - S3
+     - Passes
+
+Error tests
+-----------
+
+The error tests inject memory errors and check the error rules of Porgy-LLC Slice
+Interface, section Errors, together with the counters, ``ERR_ADDR``, ``ERR_INFO`` and the
+interrupt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``err_near_read``
+     - Near read errors on hits are answered SLVERR to their reader and the line stays
+       defined. Capture, a second error, the interrupt enable and a clear are checked.
+     - Passes
+   * - ``err_near_write``
+     - A failed near write answers SLVERR and leaves its line undefined until a full
+       write, for hits, an allocating write and a write to a pending line
+     - Passes
+   * - ``err_far_write``
+     - Failed write-backs of a flush and of random traffic. The flush still ends once
+       every write-back has its B.
+     - Passes
+   * - ``err_far_read``
+     - A far read error in mid-fill with dirty lines above the failed one. Requests
+       decided before the repair get SLVERR, and the repair evicts the super-block.
+     - Fails, listed, because far read error repair is not built
+   * - ``err_reset``
+     - Errors of every kind except far reads, then a reset and a full comparison
+       against a fresh model
+     - Passes
+
+Unit tests
+==========
+
+``make test-unit`` builds and runs every folder under ``dv/unit``, and every unit
+testbench passes. ``make test-ref`` runs the reference model self-test and its hole-slot
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Testbench
+     - Checks
+   * - ``csr``
+     - Reset values and access types, markers held until accepted, the maintenance walk,
+       error capture, counters against a model and tag-debug reads
+   * - ``front_end``
+     - Acceptance order, AR and AW alternation, write data and buffer reservation under
+       random backpressure
+   * - ``resp_sched``
+     - Per-ID R and B order, the R output bypass, illegal bursts and one beat per cycle
+   * - ``predictor``
+     - Reset walk, lookups and updates in order, and replacement of the least recent way
+   * - ``victim_sel``
+     - The worked example of Efficient Memory Architecture Design for Emerging
+       Technologies, Figure 2.2, then random placements and block misses against a model
+   * - ``victim_sel_props``
+     - The proof properties as SVA on 40,000 requests without the proof cuts
+   * - ``miss_engine``
+     - Random operations of every kind until a set number retire, with far reads, moves
+       and CAM hits checked against a model
+   * - ``hold_queue``
+     - Release order and stability under random ``op_ready`` and a full pool
+   * - ``set_chain``
+     - Age order of random allocations and completions per set
+   * - ``near_sched``
+     - Per-slot order and read data under same-slot conflicts, then conflict-free
+       throughput
+
+Murphi cases
+============
+
+Each counterexample of the Murphi models is written up as a test case in
+``dv/tests/cases``. The table gives the top-level test that covers the same scenario.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 18 46
+
+   * - Case
+     - Model fault
+     - Top-level coverage
+   * - ``murphi_r1_line_moved_twice``
+     - Message 1, pipeline 3
+     - ``r1_two_ops_one_line``
+   * - ``murphi_r2_merge_past_victim``
+     - Message 2
+     - ``r2_merge_flush``
+   * - ``murphi_r3_far_read_own_victim``
+     - Message 3
+     - ``r3_own_victim``
+   * - ``murphi_r4_full_write_far_order``
+     - Message 4
+     - ``r4_two_records``
+   * - ``murphi_held_write_overtaken``
+     - Message 5
+     - ``c1_overtake``
+   * - ``murphi_frb_out_of_order_deadlock``
+     - Message 6
+     - ``c3_frb_deadlock``
+   * - ``murphi_pipe_lookup_same_cycle``
+     - Pipeline 1
+     - No directed test yet. Only ``random`` reaches a request right behind a miss to
+       its line.
+   * - ``murphi_pipe_retire_after_lookup``
+     - Pipeline 2
+     - No directed top-level test yet. The ``miss_engine`` unit test, ``random`` and the
+       review tests reach it.
+   * - ``murphi_pipe_s1_bypass``
+     - Pipeline 4
+     - No directed test yet. Back-to-back requests to one absent super-block in
+       ``r1_two_ops_one_line`` and ``random`` reach it.
+
+Planned tests
+=============
+
+The tests below wait for parts that are not built yet. Each one is added to the
+regression when its part lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Drives and checks
+     - Waits for
+   * - ``err_far_read``
+     - In the regression now, and fails until its part is built
+     - Far read error repair
+   * - ``s5_error_mshrs_full``
+     - Sixteen read misses in different sets hold every MSHR, every far read fails, and
+       a 17th miss waits for an MSHR. Every request must be answered, requests to failed
+       lines get SLVERR, no read returns old slot contents with OKAY, and every repair is
+       traced with kind 6.
+     - Far read error repair
+   * - ``s6_full_write_failed_fill``
+     - A full write to line ``L`` while a super-block miss fetches it, answered OKAY, then
+       a failed far read of ``L``. The repair must write the written data back, and a
+       later read returns it.
+     - Far read error repair
+   * - ``wbb_forward``
+     - A read of a line whose write-back is outstanding with its far B held. The read
+       must return the written-back data, ``FAR_FORWARDS`` counts it, and the far port
+       never has a read and a write of one line outstanding together. ``r4_two_records``
+       is run again with forwarding.
+     - Write-back buffer forwarding
+   * - ``row_batch``
+     - Near operations to several rows waiting together. Operations to the open row must
+       issue ahead of other rows, within per-slot order, while ``hit_stream`` keeps its
+       targets.
+     - Per-row batching
+
+Cover points
+============
+
+A coverage run must reach every point below in the regression. The coverage target that
+measures them is not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Area
+     - Cover points
+   * - Decisions
+     - Read and write hits, each of the three block-miss cases, a super-block miss into
+       an empty set, into a hole with a free tag and by eviction under each policy
+   * - Placement
+     - A resident that wraps past slot 255, a relocation into a wrapping gap, a candidate
+       run that holds every resident, and a tie under MAX_AVG and under MAX_MIN
+   * - Predictor
+     - Table hit and miss, replacement of the rank-3 way, an early update at each
+       threshold, and an early update and an eviction of one super-block back to back
+   * - Holding
+     - A request held on a pending line, a younger request held behind an older held
+       one, a request held on the younger of two MSHRs that move its line, and a stage 4
+       request sent as a hit because its MSHR retired after the lookup
+   * - Hand-offs
+     - A decision waiting for a receiver that is not ready, an MSHR without far reads
+       waiting for an older victim group before ``op_ready``, and a far read waiting for
+       an older victim group
+   * - Near port
+     - An operation issued past an older operation of another slot, one kept behind an
+       older operation of its own slot, and a read waiting for the B of a write to its
+       line (``RAW_WAITS``)
+   * - Tag banks
+     - A tag write buffered behind a read of its bank, and a read refused while the
+       buffer drains
+   * - Full resources
+     - Every MSHR busy, every victim group busy, and a full hold queue, write-data
+       buffer, response buffer, far read buffer, write-back buffer, move buffer and
+       near scheduler queue, and 64 near reads and 64 near writes outstanding
+   * - Maintenance
+     - Flush and invalidate steps that evict nothing, one resident and several
+       residents, a flush that waits for victims of an earlier miss, steps under
+       traffic, and a tag-debug read
+   * - Requests
+     - An illegal read with AxLEN above 0, an illegal write with several W beats, an
+       exclusive access, and each configuration marker under traffic
+   * - Backpressure and reset
+     - RREADY and BREADY held low with misses outstanding, a reset during traffic and a
+       reset during the array walk
+   * - Errors
+     - An error of each kind, a second error while the first is captured, an error
+       with the interrupt enabled, and a far read error with its repair once built

@@ -50,28 +50,36 @@ is written in SystemVerilog for ASAP7 at 333 MHz.
   reads and error capture, and a decision trace port for verification.
 - Build options of 64 to 2,048 sets, 8 or 16 tags and 32 or 64 lines per super-block.
 
-The behavior at the ports is specified in Porgy-LLC Slice Interface, the design is
-described in Porgy-LLC Slice Design, and the review of the plan is kept in Design Review.
-All three are in `doc/`.
+The behavior at the ports is specified in Porgy-LLC Slice Interface, and the design is
+described in Porgy-LLC Slice Design. Design Review keeps the failing cases found in the
+plan and in the implementation, and Porgy-LLC Test Plan lists the tests and what each one
+covers. The Murphi models, the victim selector proofs and the mutant table have their own
+guides. All of them are in `doc/`.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys and, for the models, rumur. The package versions
-used are the ones Debian ships, and the Murphi models run with the Debian package
-`rumur`. Run every target from the repository root. Build output goes to `build/`, or to
-the folder you give in `BUILD`.
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and, for the models,
+rumur (Debian package `rumur`). `make synth` also needs OpenROAD-flow-scripts in
+`FLOW_HOME`. Run every target from the repository root. Build output goes to `build/`, or
+to the folder you give in `BUILD`.
 
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default, `tags16`, `sb32` and `small` builds |
-| `make test` | Reference model self-test, unit testbenches and the top-level regression |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
+| `make test` | Reference model self-test, unit testbenches and the top-level regression |
+| `make formal` | Five SymbiYosys proofs and one cover task of the victim selector |
+| `make mutants` | The 30-row mutant table, each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
-| `make synth` | Full-size synthesis and timing on ASAP7, to be added |
+| `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
 
-`make test-ref`, `make test-unit` and `make test-top` run one part of the tests. The
-top-level regression list is `dv/tests/cases/regression.txt`. To choose a geometry, pass
-the defines to the tools (for example `+define+PLC_SETS=64`).
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make formal` and
+`make mutants` in that order. `make test-ref`, `make test-unit` and `make test-top` run one
+part of the tests. The top-level regression list is `dv/tests/cases/regression.txt`, and
+the tests that are expected to fail are listed with their reason in
+`dv/tests/cases/known_failures.txt`. A listed failure is reported as `KNOWN` and does not
+fail the run. To choose a geometry, pass the defines to the tools (for example
+`+define+PLC_SETS=64`).
 
 ## Repository layout
 
@@ -83,32 +91,55 @@ the defines to the tools (for example `+define+PLC_SETS=64`).
 | `dv/tests/cases/` | Regression list and test inputs |
 | `dv/refmodel/` | C reference model, called over DPI |
 | `dv/murphi/` | Murphi models of the ordering rules |
+| `dv/formal/` | Victim selector proofs and their SVA checker |
+| `dv/mutants/` | Mutant table, waivers and runner |
 | `dv/scripts/` | Test and model runners |
-| `doc/` | Interface specification, design guide and design review |
+| `doc/` | Interface specification, design guide, design review, test plan and the guides to the models, proofs and mutants |
 | `syn/` | Elaboration and synthesis scripts |
 | `sw/` | C register header for software (`plc_regs.h`) |
 
 ## Measured results
 
+The performance figures come from `make test` on seed 1 with a near latency of 40 cycles
+and a far latency of 150 cycles.
+
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Hit read throughput | At least 0.9 read responses per cycle | not measured yet | `make test` (`hit_stream`) |
-| Hit read latency | At most near latency + 8 cycles | not measured yet | `make test` (`hit_stream`) |
-| Far read channel busy | At least 90% of cycles | not measured yet | `make test` (`miss_stream`) |
-| Hole slots | Below 10% of the data array | not measured yet | `make test` (holes target test) |
+| Hit read throughput | At least 0.9 read responses per cycle | 0.983 | `make test` (`hit_stream`) |
+| Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
+| Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 49 (missed) | `make test` (`hit_stream`) |
+| Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.942 | `make test` (`miss_stream`) |
+| Far read channel, footprint lines also read | Busy at least 0.90 of cycles | 0.177 (missed) | `make test` (`miss_stream`) |
+| Far read channel, dirty victims | Busy at least 0.90 of cycles | 0.126 (missed) | `make test` (`miss_stream`) |
+| Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
+| Victim selector proofs | Every task passes | 5 proofs and the cover task pass | `make formal` |
+| Mutants, unit share (21 rows) | Every row killed, at most two waived | 18 killed, m10 and m13 waived, m11 line gone | `make mutants` |
+| Mutants, top-level share (9 rows) | Every row killed, at most two waived | not measured yet | `make mutants` |
 | Cell count | None stated | not measured yet | `make synth` |
+| Macro count | None stated | not measured yet | `make synth` |
 | Worst slack | Not negative at 333 MHz | not measured yet | `make synth` |
 
 ## Known issues
 
-- The decision stall caps the far read channel (Design Review, row S4). The pipeline
-  stalls as a whole for every structural decision, which limits a stream that reads its
-  footprint to about 67% busy against the 90% target.
-- Far reads are not forwarded from the write-back buffer. A far read waits for the older
-  write-backs of its super-block to finish instead.
-- Far and near error handling is not built. The repair step after a far read error and
-  the error answer to a read waiting on a failed near read are missing.
-- Per-row batching on the near port is not built. The near scheduler issues strictly in
-  the order it accepts.
-- The workload classes of the hole-slot target are not fixed in the specification yet.
-- The `synth`, `coverage`, `formal`, `mutants` and `pnr` targets are not built yet.
+- `err_far_read` fails, because the far read error repair is not built. Its rules are in
+  Porgy-LLC Slice Interface, section Errors.
+- A few hits under full hit load take 49 cycles, one over the target. The tag-bank write
+  buffer holds 2 entries per bank instead of 4 to halve its 47,616 flip-flops, so a tag
+  write that meets a read of its bank is buffered and the next read of that bank waits a
+  cycle.
+- The far read channel reaches only 0.177 when every footprint line is also read. Held
+  reads wait about 180 cycles for the whole fill and fill the 32-entry hold queue.
+- The far read channel reaches only 0.126 with dirty victims. Full writes to a filling
+  super-block are held until the fill and fill the 32-entry write-data buffer.
+- The tag pipeline stalls as a whole for 7 to 8 cycles on every structural decision
+  (Design Review, row S4). This limits streams that also read their footprints.
+- Attached reads are not answered from the far read buffer. Every held read is served
+  through the near port after its fill, which causes the long hold above.
+- Far reads are not forwarded from the write-back buffer. A far read of a line that is
+  being written back waits for the far B, so `FAR_FORWARDS` stays at zero.
+- Per-row batching is not built. The near scheduler issues the oldest ready read and the
+  oldest ready write without preferring the open row.
+- The `coverage` and `pnr` targets are not built, so the cover points of the test plan
+  are not measured.
+- The proofs of non-overlap and max-of-minimum run on full rows of equal 32-slot
+  residents. Free tags and holes are checked only by the simulation checker.
