@@ -25,6 +25,8 @@ module plc_tag_bank
     input  logic     [INDEX_W-1:0] fwd_index_i,
     output logic                   fwd_hit_o,
     output tag_set_t               fwd_data_o,
+    // requests of this bank read but not yet written
+    input  logic     [        1:0] inflight_i,
     output logic                   busy_o
 );
 
@@ -64,12 +66,12 @@ module plc_tag_bank
   end
 
   // Write straight into the array when the port is free, so only a write that meets a read
-  // of its bank is buffered. A read is refused while the buffer lacks room for the two
-  // requests that may already be between the read and their write.
+  // of its bank is buffered. A read is refused while the buffer lacks room for its own write
+  // and for those of the requests already between their read and their write.
   assign wr_merge  = |wr_match;
   assign fwd_hit_o = |fwd_match;
   assign direct    = wr_en_i && !wr_merge && !rd_en_i && !init_en_i;
-  assign busy_o    = 32'(count) + 2 > DEPTH;
+  assign busy_o    = 32'(count) + 32'(inflight_i) + 1 > DEPTH;
 
   // Pick free and drain slots
   always_comb begin

@@ -175,7 +175,16 @@ module plc_tag_pipe
       !(s1_read && bank_busy[pipe_req_i.set[BANK_W-1:0]]);
   assign s1_fire = pipe_valid_i && pipe_ready_o;
 
+  // Count the requests of each bank between their read and their write
+  logic s2_reads;
+  logic [BANKS-1:0][1:0] bank_inflight;
+
+  assign s2_reads = s2_req_q.kind != REQ_MARKER && s2_req_q.kind != REQ_ILLEGAL;
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    assign bank_inflight[b] =
+        2'(s2_valid_q && s2_reads && s2_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
+        2'(s3_valid_q && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b));
     assign bank_rd_en[b] = s1_fire && s1_read && pipe_req_i.set[BANK_W-1:0] == BANK_W'(b);
     assign bank_wr_en[b] = s3_fin && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b);
 
@@ -193,6 +202,7 @@ module plc_tag_pipe
         .fwd_index_i (s2_req_q.set[SET_W-1:BANK_W]),
         .fwd_hit_o   (bank_fwd_hit[b]),
         .fwd_data_o  (bank_fwd_data[b]),
+        .inflight_i  (bank_inflight[b]),
         .busy_o      (bank_busy[b])
     );
   end
