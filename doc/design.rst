@@ -256,11 +256,10 @@ Buffers and resources
 At most 64 near reads, 64 near writes and 160 far reads are outstanding.
 
 A tag write goes straight to its bank unless stage 1 reads that bank in the same cycle.
-It is then placed in the bank's write buffer, which forwards it to later reads. A read
-of a bank is refused while the buffer could not take the two writes that may already be
-between that read and its own write, so with two entries the next read of the bank
-waits one cycle for the buffer to drain. Four entries per bank would avoid that wait but
-take 47,616 flip-flops.
+It is then placed in the bank's two-entry write buffer, which forwards it to later reads.
+A read of a bank is refused while the buffer could not take its own write and those of
+the requests of that bank already between their read and their write (stages 2 and 3).
+Such a refusal costs one cycle and is rare on spread traffic.
 
 Budgets
 =======
@@ -272,11 +271,14 @@ Budgets
    * - Figure
      - Budget
    * - Hit latency
-     - Near latency + 7 cycles against a target of + 8, using the hit path below.
+     - Near latency + 7 cycles against a target of + 8, using the hit path below. The
+       hit_stream test measures 46 cycles at a near latency of 40, one less than the
+       table. The difference comes from how the two count the handshake cycles and has
+       not been traced further.
    * - Hit throughput
      - Every stage of the hit path takes one line per cycle. Eight tag banks with write
        buffers remove most read and write conflicts, which leaves margin over 0.9
-       responses per cycle. A read delayed by a buffered tag write takes one cycle more
+       responses per cycle. A read delayed by a full tag-bank write buffer takes one cycle more
        than the hit path below, which can exceed the latency target under full hit load.
    * - Far read channel
      - 160 reads over 150 cycles allow 1.07 lines per cycle. At 16-line footprints, 90%

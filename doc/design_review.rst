@@ -111,9 +111,8 @@ work that changes the architecture is reviewed the same way and adds rows here.
      - Hit latency target missed
      - The cycle budget is fixed in Porgy-LLC Slice Design, section Budgets. A near R beat that heads its
        ID goes straight to the R output register, which gives near latency + 7.
-     - ``hit_stream`` passes with 46 cycles on an idle slice and a mean of 46.0 under
-       load. A few loaded hits take 49 cycles, listed as a known issue, because the
-       two-entry tag-bank write buffer delays a read by a cycle.
+     - ``hit_stream`` passes with 46 cycles on an idle slice, and a mean of 46.0 and a
+       maximum of 48 under load.
    * - R10
      - The rule for a reachable hole-slot figure was wrong both ways. Equal 30-line
        footprints leave 6% holes at 8 tags, equal 52-line footprints leave 19%, and a

@@ -105,9 +105,9 @@ and a far latency of 150 cycles.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Hit read throughput | At least 0.9 read responses per cycle | 0.983 | `make test` (`hit_stream`) |
+| Hit read throughput | At least 0.9 read responses per cycle | 0.977 | `make test` (`hit_stream`) |
 | Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
-| Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 49 (missed) | `make test` (`hit_stream`) |
+| Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 | `make test` (`hit_stream`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.942 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read | Busy at least 0.90 of cycles | 0.177 (missed) | `make test` (`miss_stream`) |
 | Far read channel, dirty victims | Busy at least 0.90 of cycles | 0.126 (missed) | `make test` (`miss_stream`) |
@@ -123,10 +123,6 @@ and a far latency of 150 cycles.
 
 - `err_far_read` fails, because the far read error repair is not built. Its rules are in
   Porgy-LLC Slice Interface, section Errors.
-- A few hits under full hit load take 49 cycles, one over the target. The tag-bank write
-  buffer holds 2 entries per bank instead of 4 to halve its 47,616 flip-flops, so a tag
-  write that meets a read of its bank is buffered and the next read of that bank waits a
-  cycle.
 - The far read channel reaches only 0.177 when every footprint line is also read. Held
   reads wait about 180 cycles for the whole fill and fill the 32-entry hold queue.
 - The far read channel reaches only 0.126 with dirty victims. Full writes to a filling
