@@ -357,6 +357,45 @@ package plc_pkg;
     logic [ADDR_W-1:0] addr;
   } err_event_t;
 
+  // Line vector helpers
+  typedef line_state_e [SB_LINES-1:0] state_vec_t;
+
+  function automatic line_vec_t present_of(input state_vec_t state);
+    line_vec_t vec;
+    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j] != LS_ABSENT;
+    return vec;
+  endfunction
+
+  function automatic line_vec_t used_of(input state_vec_t state);
+    line_vec_t vec;
+    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j][1];
+    return vec;
+  endfunction
+
+  function automatic line_vec_t dirty_of(input state_vec_t state);
+    line_vec_t vec;
+    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j] == LS_DIRTY;
+    return vec;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_of(input line_vec_t vec);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int j = 0; j < SB_LINES; j++) count = count + COUNT_W'(vec[j]);
+    return count;
+  endfunction
+
+  // Early-update level reached by a used count
+  function automatic logic [1:0] level_for(input logic [COUNT_W-1:0] used_count,
+                                           input logic [2:0][7:0] thresh);
+    logic [1:0] level;
+    level = '0;
+    for (int k = 0; k < 3; k++) begin
+      if (thresh[k] != '0 && 8'(used_count) >= thresh[k]) level = 2'(k + 1);
+    end
+    return level;
+  endfunction
+
   // Predictor key of a request
   function automatic pred_key_t pred_key(input logic [USER_W-1:0] hint,
                                          input logic [LINE_W-1:0] line);

@@ -60,44 +60,6 @@ module plc_tag_decide
 
   typedef logic [TAGS-1:0][COUNT_W-1:0] size_vec_t;
 
-  typedef line_state_e [SB_LINES-1:0] state_vec_t;
-
-  // Line vector helpers
-  function automatic line_vec_t present_of(input state_vec_t state);
-    line_vec_t vec;
-    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j] != LS_ABSENT;
-    return vec;
-  endfunction
-
-  function automatic line_vec_t used_of(input state_vec_t state);
-    line_vec_t vec;
-    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j][1];
-    return vec;
-  endfunction
-
-  function automatic line_vec_t dirty_of(input state_vec_t state);
-    line_vec_t vec;
-    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j] == LS_DIRTY;
-    return vec;
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] count_of(input line_vec_t vec);
-    logic [COUNT_W-1:0] count;
-    count = '0;
-    for (int j = 0; j < SB_LINES; j++) count = count + COUNT_W'(vec[j]);
-    return count;
-  endfunction
-
-  function automatic logic [1:0] level_for(input logic [COUNT_W-1:0] used_count,
-                                           input logic [2:0][7:0] thresh);
-    logic [1:0] level;
-    level = '0;
-    for (int k = 0; k < 3; k++) begin
-      if (thresh[k] != '0 && 8'(used_count) >= thresh[k]) level = 2'(k + 1);
-    end
-    return level;
-  endfunction
-
   state_e state_q, state_d;
 
   // Captured request and set

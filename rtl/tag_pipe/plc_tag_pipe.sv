@@ -64,39 +64,6 @@ module plc_tag_pipe
 
   localparam int unsigned INDEX_W = $clog2(BANK_SETS);
 
-  // Line vector helpers
-  typedef line_state_e [SB_LINES-1:0] state_vec_t;
-
-  function automatic line_vec_t present_of(input state_vec_t state);
-    line_vec_t vec;
-    for (int j = 0; j < SB_LINES; j++) vec[j] = state[j] != LS_ABSENT;
-    return vec;
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] used_count(input state_vec_t state);
-    logic [COUNT_W-1:0] count;
-    count = '0;
-    for (int j = 0; j < SB_LINES; j++) count = count + COUNT_W'(state[j][1]);
-    return count;
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] count_of(input line_vec_t vec);
-    logic [COUNT_W-1:0] count;
-    count = '0;
-    for (int j = 0; j < SB_LINES; j++) count = count + COUNT_W'(vec[j]);
-    return count;
-  endfunction
-
-  function automatic logic [1:0] level_for(input logic [COUNT_W-1:0] used,
-                                           input logic [2:0][7:0] thresh);
-    logic [1:0] level;
-    level = '0;
-    for (int k = 0; k < 3; k++) begin
-      if (thresh[k] != '0 && 8'(used) >= thresh[k]) level = 2'(k + 1);
-    end
-    return level;
-  endfunction
-
   function automatic logic ranks_ok(input tag_set_t set);
     logic [TAGS-1:0] seen;
     logic [RANK_W:0] count;
@@ -282,7 +249,7 @@ module plc_tag_pipe
 
   always_comb begin
     below_line = line_vec_t'((SB_LINES'(1) << s3_req_q.line) - SB_LINES'(1));
-    s3_level   = level_for(used_count(s3_set_q.way[s3_way_q].state), cfg_q.thresh);
+    s3_level   = level_for(count_of(used_of(s3_set_q.way[s3_way_q].state)), cfg_q.thresh);
     s3_early   = s3_hit_q && s3_level > s3_set_q.way[s3_way_q].level;
     s3_hit_out = s3_set_q;
     if (s3_early) s3_hit_out.way[s3_way_q].level = s3_level;
