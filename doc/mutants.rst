@@ -3,9 +3,9 @@ Porgy-LLC Mutation Testing
 ==========================
 
 The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults in the RTL of the
-units. Thirty were drawn first. Rows m10 and m11 left the table when later RTL changes
-removed their lines, and a second draw under the seed ``porgy-llc-mutants-2`` added m31
-and m32. Each one is a deliberate test bug. It is applied only to a copy of the design in the
+units. Thirty were drawn first. Rows m10, m11 and m16 left the table when later RTL
+changes removed their lines, and later draws under the seeds ``porgy-llc-mutants-2`` and
+``porgy-llc-mutants-3`` added m31 to m34. Each one is a deliberate test bug. It is applied only to a copy of the design in the
 build folder and never to ``rtl/``, and no switch in the product selects it. A mutant is
 run against the one test that should catch it, and you learn from the outcome whether that
 test can see a fault on the line.
@@ -19,8 +19,8 @@ Run every row, or one row by its id::
    bash dv/mutants/run.sh m07
 
 For each row the script copies ``rtl/`` to ``build/mutants/<id>/``, finds the old text
-at the given line (or, when edits above it have moved it, as the only line of the file
-with that text), and writes the new text into the copy. It then rewrites
+at the given line (or, when edits above it have moved it, at the nearest line with that
+text, unless two are equally near), and writes the new text into the copy. It then rewrites
 the test's file lists to point at the copy, builds the test with Verilator and runs it.
 The build is rejected if it read any file from ``rtl/`` or did not read the mutated file.
 Before the mutants, every test that a selected row needs is built and run once without a
@@ -144,7 +144,7 @@ Table columns
    * - Column
      - Contents
    * - id
-     - Row name (``m01`` to ``m32``)
+     - Row name (``m01`` to ``m34``)
    * - unit
      - Module whose file holds the line
    * - file

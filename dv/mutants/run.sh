@@ -9,16 +9,23 @@ waivers=${WAIVERS:-dv/mutants/waivers.tsv}
 jobs=${JOBS:-2}
 wall=${MUTANT_TIMEOUT:-600}
 
-# Find the row's line: at its number, or moved but still the only line with that text
+# Find the row's line: at its number, or the nearest line with that text
 locate() {
   local file=$1 number=$2 text=$3 hits
   if [ "$(sed -n "${number}p" "$file" 2> /dev/null)" = "$text" ]; then
     echo "$number"
     return 0
   fi
-  hits=$(TEXT=$text awk '$0 == ENVIRON["TEXT"] { print NR }' "$file" 2> /dev/null)
-  [ -n "$hits" ] && [ "$(wc -l <<< "$hits")" -eq 1 ] || return 1
-  echo "$hits"
+  # Take the occurrence nearest the drawn number, unless two are equally near
+  hits=$(TEXT=$text NUMBER=$number awk '$0 == ENVIRON["TEXT"] {
+      d = NR - ENVIRON["NUMBER"]; if (d < 0) d = -d; print d, NR }' "$file" 2> /dev/null |
+    sort -n | head -n 2)
+  [ -n "$hits" ] || return 1
+  if [ "$(wc -l <<< "$hits")" -eq 2 ] &&
+    [ "$(cut -d ' ' -f 1 <<< "$hits" | uniq | wc -l)" -eq 1 ]; then
+    return 1
+  fi
+  head -n 1 <<< "$hits" | cut -d ' ' -f 2
 }
 
 # Check that every row's line is in place, without building anything

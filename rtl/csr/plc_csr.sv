@@ -34,8 +34,10 @@ module plc_csr
     input logic         writeback_i,
     input logic         far_forward_i,
     input logic         raw_wait_i,
-    input err_event_t   near_err_i,
-    input err_event_t   far_err_i,
+    input err_event_t   near_rd_err_i,
+    input err_event_t   near_wr_err_i,
+    input err_event_t   far_rd_err_i,
+    input err_event_t   far_wr_err_i,
 
     input logic      dbg_valid_i,
     input dbg_data_t dbg_data_i
@@ -439,9 +441,24 @@ module plc_csr
   logic      [ADDR_W-1:0] err_first_addr;
   logic                   err_clear;
 
-  assign err_event = near_err_i.valid || far_err_i.valid;
-  assign err_first_kind = near_err_i.valid ? near_err_i.kind : far_err_i.kind;
-  assign err_first_addr = near_err_i.valid ? near_err_i.addr : far_err_i.addr;
+  // Capture the first of the errors of one cycle in port order
+  err_event_t [3:0] errors;
+
+  assign errors = {far_wr_err_i, far_rd_err_i, near_wr_err_i, near_rd_err_i};
+
+  always_comb begin
+    err_event = 1'b0;
+    err_first_kind = ERR_NONE;
+    err_first_addr = '0;
+    for (int e = 3; e >= 0; e--) begin
+      if (errors[e].valid) begin
+        err_event = 1'b1;
+        err_first_kind = errors[e].kind;
+        err_first_addr = errors[e].addr;
+      end
+    end
+  end
+
   assign err_clear = write_done && apb_paddr_i == REG_IRQ_STATUS && apb_pwdata_i[IRQ_ERROR];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -489,8 +506,10 @@ module plc_csr
   logic [COUNTERS-1:0][31:0] counter_step;
 
   function automatic logic [31:0] error_count(input err_kind_e kind);
-    return 32'(near_err_i.valid && near_err_i.kind == kind) +
-        32'(far_err_i.valid && far_err_i.kind == kind);
+    logic [31:0] count;
+    count = '0;
+    for (int e = 0; e < 4; e++) count = count + 32'(errors[e].valid && errors[e].kind == kind);
+    return count;
   endfunction
 
   always_comb begin

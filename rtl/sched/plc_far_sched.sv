@@ -64,7 +64,8 @@ module plc_far_sched
     output logic        [WBB_IDX_W-1:0] b_idx_o,
     output logic                        b_err_o,
 
-    output err_event_t err_o
+    output err_event_t rd_err_o,
+    output err_event_t wr_err_o
 );
 
   localparam int unsigned WDATA_DEPTH = 2;
@@ -306,9 +307,8 @@ module plc_far_sched
   end
 
   // Report errors
-  // Addresses come from the info RAMs one cycle after the response. A write error that
-  // meets a read error waits in a one-entry holding register, and a third one is dropped.
-  err_event_t r_event, b_event, held_event_q;
+  // Read and write errors have a port each, so two in one cycle are both counted.
+  err_event_t r_event, b_event;
 
   assign r_event = '{
           valid: r_take_q && r_err_q,
@@ -323,18 +323,11 @@ module plc_far_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_o <= '0;
-      held_event_q <= '0;
+      rd_err_o <= '0;
+      wr_err_o <= '0;
     end else begin
-      if (r_event.valid) begin
-        err_o <= r_event;
-        if (b_event.valid && !held_event_q.valid) held_event_q <= b_event;
-      end else if (held_event_q.valid) begin
-        err_o <= held_event_q;
-        held_event_q <= b_event;
-      end else begin
-        err_o <= b_event;
-      end
+      rd_err_o <= r_event;
+      wr_err_o <= b_event;
     end
   end
 

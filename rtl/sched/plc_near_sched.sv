@@ -90,7 +90,8 @@ module plc_near_sched
     output logic                 wr_ack_err_o,
 
     output logic       raw_wait_o,
-    output err_event_t err_o
+    output err_event_t rd_err_o,
+    output err_event_t wr_err_o
 );
 
   localparam int unsigned PRODUCERS = 4;
@@ -558,9 +559,8 @@ module plc_near_sched
   end
 
   // Report errors
-  // A B error that meets an R error in one cycle waits in a one-entry holding register.
-  // A third error while that register is full is dropped, which only loses a count.
-  err_event_t r_event, b_event, held_event_q;
+  // Read and write errors have a port each, so two in one cycle are both counted.
+  err_event_t r_event, b_event;
 
   assign r_event = '{
           valid: r_take && r_err,
@@ -575,18 +575,11 @@ module plc_near_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_o <= '0;
-      held_event_q <= '0;
+      rd_err_o <= '0;
+      wr_err_o <= '0;
     end else begin
-      if (r_event.valid) begin
-        err_o <= r_event;
-        if (b_event.valid && !held_event_q.valid) held_event_q <= b_event;
-      end else if (held_event_q.valid) begin
-        err_o <= held_event_q;
-        held_event_q <= b_event;
-      end else begin
-        err_o <= b_event;
-      end
+      rd_err_o <= r_event;
+      wr_err_o <= b_event;
     end
   end
 

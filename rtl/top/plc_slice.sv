@@ -281,8 +281,10 @@ module plc_slice
   logic [WDB_IDX_W-1:0] wr_ack_idx;
   logic wr_ack_err;
   logic raw_wait;
-  err_event_t near_err;
-  err_event_t far_err;
+  err_event_t near_rd_err;
+  err_event_t near_wr_err;
+  err_event_t far_rd_err;
+  err_event_t far_wr_err;
 
   // Open the upstream ports once both arrays are cleared
   assign init_done = tag_init_done && pred_init_done;
@@ -616,7 +618,8 @@ module plc_slice
       .wr_ack_idx_o    (wr_ack_idx),
       .wr_ack_err_o    (wr_ack_err),
       .raw_wait_o      (raw_wait),
-      .err_o           (near_err)
+      .rd_err_o        (near_rd_err),
+      .wr_err_o        (near_wr_err)
   );
 
   // Far port
@@ -670,7 +673,8 @@ module plc_slice
       .b_valid_o      (far_b_valid),
       .b_idx_o        (far_b_idx),
       .b_err_o        (far_b_err),
-      .err_o          (far_err)
+      .rd_err_o       (far_rd_err),
+      .wr_err_o       (far_wr_err)
   );
 
   // Upstream responses
@@ -737,8 +741,10 @@ module plc_slice
       .writeback_i    (writeback),
       .far_forward_i  (far_forward),
       .raw_wait_i     (raw_wait),
-      .near_err_i     (near_err),
-      .far_err_i      (far_err),
+      .near_rd_err_i  (near_rd_err),
+      .near_wr_err_i  (near_wr_err),
+      .far_rd_err_i   (far_rd_err),
+      .far_wr_err_i   (far_wr_err),
       .dbg_valid_i    (dbg_valid),
       .dbg_data_i     (dbg_data)
   );

@@ -61,8 +61,10 @@ module tb;
       .writeback_i    (writeback),
       .far_forward_i  (far_forward),
       .raw_wait_i     (raw_wait),
-      .near_err_i     (near_err),
-      .far_err_i      (far_err),
+      .near_rd_err_i  (near_err.kind == ERR_NEAR_RD ? near_err : '0),
+      .near_wr_err_i  (near_err.kind == ERR_NEAR_WR ? near_err : '0),
+      .far_rd_err_i   (far_err.kind == ERR_FAR_RD ? far_err : '0),
+      .far_wr_err_i   (far_err.kind == ERR_FAR_WR ? far_err : '0),
       .dbg_valid_i    (dbg_valid),
       .dbg_data_i     (dbg_data)
   );

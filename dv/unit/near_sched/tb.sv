@@ -44,7 +44,8 @@ module tb;
   logic wr_ack_valid, wr_ack_err;
   logic [WDB_IDX_W-1:0] wr_ack_idx;
   logic raw_wait;
-  err_event_t err;
+  err_event_t rd_err;
+  err_event_t wr_err;
 
   plc_near_sched u_dut (
       .clk_i           (clk_i),
@@ -114,7 +115,8 @@ module tb;
       .wr_ack_idx_o    (wr_ack_idx),
       .wr_ack_err_o    (wr_ack_err),
       .raw_wait_o      (raw_wait),
-      .err_o           (err)
+      .rd_err_o        (rd_err),
+      .wr_err_o        (wr_err)
   );
 
   // Results
@@ -569,9 +571,13 @@ module tb;
         if (wr_ack_err) ack_errors++;
       end
       if (raw_wait) raw_pulses++;
-      if (err.valid) begin
-        err_events.push_back(int'(err.kind));
-        err_addrs.push_back(err.addr);
+      if (rd_err.valid) begin
+        err_events.push_back(int'(rd_err.kind));
+        err_addrs.push_back(rd_err.addr);
+      end
+      if (wr_err.valid) begin
+        err_events.push_back(int'(wr_err.kind));
+        err_addrs.push_back(wr_err.addr);
       end
     end
   end
