@@ -113,11 +113,11 @@ and a far latency of 150 cycles.
 | Far read channel, dirty victims | Busy at least 0.90 of cycles | 0.126 (missed) | `make test` (`miss_stream`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 5 proofs and the cover task pass | `make formal` |
-| Mutants, unit share (21 rows) | Every row killed, at most two waived | 18 killed, m10 and m13 waived, m11 line gone | `make mutants` |
-| Mutants, top-level share (9 rows) | Every row killed, at most two waived | not measured yet | `make mutants` |
-| Cell count | None stated | not measured yet | `make synth` |
-| Macro count | None stated | not measured yet | `make synth` |
-| Worst slack | Not negative at 333 MHz | not measured yet | `make synth` |
+| Mutants (31 rows) | Every row killed, at most two waived | see Porgy-LLC Mutation Testing, section Results | `make mutants` |
+| Cell count, whole slice | None stated | not measured (see known issues) | `make synth` |
+| Macro count, whole slice | None stated | not measured (see known issues) | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | not measured (see known issues) | `make synth` |
+| Victim selector alone | Not negative at 333 MHz | 50,632 cells, worst slack +1,033.7 ps | `syn/synth.sh` on that unit alone (`DESIGN_NAME` and `PLC_FILE_LIST` set to it) |
 
 ## Known issues
 
@@ -135,6 +135,18 @@ and a far latency of 150 cycles.
   being written back waits for the far B, so `FAR_FORWARDS` stays at zero.
 - Per-row batching is not built. The near scheduler issues the oldest ready read and the
   oldest ready write without preferring the open row.
+- `make synth` has not produced whole-slice figures. Flat mapping of the slice did not
+  finish in 90 minutes, because abc met about 665,000 gates. The tag-bank write buffers,
+  which held half of all flip-flops, were then cut from 4 to 2 entries per bank, and the
+  flow now maps each module on its own (`SYNTH_HIERARCHICAL`). The first such run had
+  not finished when these results were written. Only the victim selector has been
+  synthesized and timed alone.
+- The message model checks far writes of one line with the architecture's per-line rule.
+  The RTL keeps that order differently (the whole MSHR waits for older victim groups of
+  its super-block), and the model has not been changed to the RTL's rule.
+- A stage-3 lookup that meets an MSHR allocated at stage 4 in the same cycle has no
+  directed test. The structural-decision stall keeps the lookup a cycle later, and only
+  the random tests cover it.
 - The `coverage` and `pnr` targets are not built, so the cover points of the test plan
   are not measured.
 - The proofs of non-overlap and max-of-minimum run on full rows of equal 32-slot
