@@ -5,8 +5,8 @@ Design Review
 The plan of the slice was reviewed before design work by reviewers who had only the
 requirements and the plan, and the revised plan was reviewed a second time in the same
 way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows M1
-to M3 are ordering faults in the implementation that the Murphi models and the top-level
-tests found after both reviews. Each row gives the failing case, its severity, the fix in
+to M4 are faults in the implementation that the Murphi models and the tests found after
+both reviews. Each row gives the failing case, its severity, the fix in
 the design or the reason for none, and the test or run that covers it with its outcome.
 Tests are named by their testbench names, and the Murphi models run with ``make model``.
 A failing test that is marked listed is a known issue in ``known_failures.txt``. Later
@@ -217,6 +217,14 @@ work that changes the architecture is reviewed the same way and adds rows here.
        only when every receiver is ready.
      - ``illegal`` seed 2 (``PLC_SETS=64``), which had hit the stability assertion of the
        hold queue, passes.
+   * - M4
+     - Each memory scheduler reported its errors on one port with a one-entry holding
+       register. Read and write errors arriving together on back-to-back cycles
+       overflowed it, and a write error was dropped.
+     - Error counters and capture miss events
+     - Read and write errors have a port each, registered straight from the response.
+     - The far scheduler unit test, which injects read and write errors in the same and in
+       consecutive cycles, passes. ``err_near_write`` and ``err_far_write`` pass.
 
 Known issues
 ============

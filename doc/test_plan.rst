@@ -218,6 +218,10 @@ run.
    * - ``near_sched``
      - Per-slot order and read data under same-slot conflicts, then conflict-free
        throughput
+   * - ``far_sched``
+     - Far read buffer accounting and data, write data from the write-back buffer, the
+       outstanding limit, and every read and write error reported once, including read
+       and write errors in the same and in consecutive cycles
 
 Murphi cases
 ============
