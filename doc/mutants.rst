@@ -195,8 +195,8 @@ Tests
 Results
 =======
 
-The rows whose test is a unit testbench (21 of the 30) have been run with
-``make mutants``. The rows of the top-level testbench have not been reported yet.
+The table below is the outcome of one ``make mutants`` run (the run of ``.ci/run``) on all
+31 rows. It printed ``30 passed, 0 failed``.
 
 .. list-table::
    :header-rows: 1
@@ -204,10 +204,19 @@ The rows whose test is a unit testbench (21 of the 30) have been run with
 
    * - Outcome
      - Rows
-   * - killed
-     - m01 to m09, m12, m14, m17 to m19, m26 to m29
+   * - killed by a failing check
+     - m01 to m04, m06, m09, m17, m22 to m26, m31 to m34
+   * - killed by an assertion
+     - m07, m08, m12, m14, m15, m18 to m21, m27 to m30
+   * - killed by the cycle watchdog
+     - m05
    * - survived, waived
-     - m10 and m13, both reset values that no test can observe (reasons in
+     - m13, the reset value of a count that is loaded before it is used (reason in
        ``dv/mutants/waivers.tsv``)
-   * - line gone
-     - m11, whose line was removed from the miss engine, so the row leaves the table
+
+Three rows left the table when fixes removed their lines. m11 had first survived the
+miss engine test, which then gained a check on delayed hold inserts and killed it, before
+the retirement rule it tested was replaced. m16 survived because no test sent a read error
+and a write error in back-to-back cycles. The far scheduler testbench written for it found
+that such errors were dropped, and the fix removed the line. m10 was the reset value of a
+register that was removed.
