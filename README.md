@@ -69,7 +69,7 @@ to the folder you give in `BUILD`.
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
 | `make test` | Reference model self-test, unit testbenches and the top-level regression |
 | `make formal` | Five SymbiYosys proofs and one cover task of the victim selector |
-| `make mutants` | The 30-row mutant table, each row run against its own test |
+| `make mutants` | The mutant table (31 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
 
@@ -113,7 +113,8 @@ and a far latency of 150 cycles.
 | Far read channel, dirty victims | Busy at least 0.90 of cycles | 0.126 (missed) | `make test` (`miss_stream`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 5 proofs and the cover task pass | `make formal` |
-| Mutants (31 rows) | Every row killed, at most two waived | see Porgy-LLC Mutation Testing, section Results | `make mutants` |
+| Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,052,833 states (pipeline) | `make model` |
+| Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | not measured (see known issues) | `make synth` |
 | Macro count, whole slice | None stated | not measured (see known issues) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | not measured (see known issues) | `make synth` |
