@@ -12,10 +12,6 @@ wall=${MUTANT_TIMEOUT:-600}
 # Find the row's line: at its number, or the nearest line with that text
 locate() {
   local file=$1 number=$2 text=$3 hits
-  if [ "$(sed -n "${number}p" "$file" 2> /dev/null)" = "$text" ]; then
-    echo "$number"
-    return 0
-  fi
   # Take the occurrence nearest the drawn number, unless two are equally near
   hits=$(TEXT=$text NUMBER=$number awk '$0 == ENVIRON["TEXT"] {
       d = NR - ENVIRON["NUMBER"]; if (d < 0) d = -d; print d, NR }' "$file" 2> /dev/null |

@@ -55,31 +55,27 @@ build_bin() {
   return 0
 }
 
-# Reference model self-test
-run_ref() {
-  local inc
+# Build and run one program against the reference model
+run_c() {
+  local name=$1 source=$2 inc
   inc=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
   mkdir -p "$build/ref"
-  echo "build: refmodel"
-  if cc -O2 -std=c11 -Idv/refmodel -I"$inc" -o "$build/ref/test_ref" \
-      dv/refmodel/test_ref.c dv/refmodel/plc_ref.c -lm > "$logs/build_ref.log" 2>&1; then
-    "$build/ref/test_ref" > "$logs/refmodel.log" 2>&1
-    record refmodel $? "$logs/refmodel.log"
-    echo "build: holes"
-    if cc -O2 -std=c11 -Idv/refmodel -I"$inc" -o "$build/ref/holes" \
-        dv/refmodel/holes.c dv/refmodel/plc_ref.c -lm > "$logs/build_holes.log" 2>&1; then
-      "$build/ref/holes" > "$logs/holes.log" 2>&1
-      record holes $? "$logs/holes.log"
-    else
-      echo "FAIL  build_holes (see $logs/build_holes.log)"
-      failed=$((failed + 1))
-      failures+=("build_holes")
-    fi
+  echo "build: $name"
+  if cc -O2 -std=c11 -Idv/refmodel -I"$inc" -o "$build/ref/$name" \
+      "$source" dv/refmodel/plc_ref.c -lm > "$logs/build_$name.log" 2>&1; then
+    "$build/ref/$name" > "$logs/$name.log" 2>&1
+    record "$name" $? "$logs/$name.log"
   else
-    echo "FAIL  build_refmodel (see $logs/build_ref.log)"
+    echo "FAIL  build_$name (see $logs/build_$name.log)"
     failed=$((failed + 1))
-    failures+=("build_refmodel")
+    failures+=("build_$name")
   fi
+}
+
+# Reference model self-test and hole-slot study
+run_ref() {
+  run_c refmodel dv/refmodel/test_ref.c
+  run_c holes dv/refmodel/holes.c
 }
 
 # Unit testbenches, one folder each
