@@ -104,9 +104,29 @@ module plc_resp_order
   end
 
   // Round-robin pick among ready heads
+  // Both searches use a parallel prefix OR and an OR-tree encoder, because a priority loop
+  // over the 256 response buffer entries maps to a mux chain far longer than one cycle.
+  function automatic logic [ENTRIES-1:0] lowest_one(input logic [ENTRIES-1:0] vector);
+    logic [ENTRIES-1:0] seen;
+    seen = vector;
+    for (int step = 1; step < ENTRIES; step = step * 2) seen = seen | (seen << step);
+    return vector & ~(seen << 1);
+  endfunction
+
+  function automatic logic [IDX_W-1:0] encode(input logic [ENTRIES-1:0] onehot);
+    logic [IDX_W-1:0] index;
+    for (int bit_pos = 0; bit_pos < IDX_W; bit_pos++) begin
+      logic [ENTRIES-1:0] select;
+      for (int i = 0; i < ENTRIES; i++) select[i] = 1'(IDX_W'(i) >> bit_pos);
+      index[bit_pos] = |(onehot & select);
+    end
+    return index;
+  endfunction
+
   logic [ENTRIES-1:0] eligible;
   logic [ENTRIES-1:0] upper_mask;
   logic [ENTRIES-1:0] eligible_upper;
+  logic [ENTRIES-1:0] pick_onehot;
   logic [  IDX_W-1:0] pointer_q;
 
   assign eligible = pending_q & ready_q & head_q;
@@ -116,19 +136,9 @@ module plc_resp_order
   end
 
   assign eligible_upper = eligible & upper_mask;
-
-  always_comb begin
-    pick_valid_o = |eligible;
-    pick_idx_o   = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (eligible[i]) pick_idx_o = IDX_W'(i);
-    end
-    if (|eligible_upper) begin
-      for (int i = ENTRIES - 1; i >= 0; i--) begin
-        if (eligible_upper[i]) pick_idx_o = IDX_W'(i);
-      end
-    end
-  end
+  assign pick_onehot = lowest_one((|eligible_upper) ? eligible_upper : eligible);
+  assign pick_valid_o = |eligible;
+  assign pick_idx_o = encode(pick_onehot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) pointer_q <= '0;
@@ -145,6 +155,8 @@ module plc_resp_order
   `PLC_ASSERT(a_ready_pending, (set_ready_i & ~pending_q) == '0)
   `PLC_ASSERT(a_tail_matches,
               issue_closes_id |-> busy_q[issue_id] && tail_q[issue_id] == issue_idx_i)
+  `PLC_ASSERT(a_pick_onehot, pick_valid_o |-> $onehot(pick_onehot))
+  `PLC_ASSERT(a_pick_eligible, pick_valid_o |-> eligible[pick_idx_o])
   `PLC_ASSERT(a_not_both, !(alloc_valid_i && issue_valid_i && alloc_idx_i == issue_idx_i))
 
 endmodule
