@@ -19,12 +19,20 @@ DEFS_sb32    := +define+PLC_SB_LINES=32
 DEFS_small   := +define+PLC_SETS=64 +define+PLC_TAGS=16 +define+PLC_SB_LINES=32
 SLANG_DEFS = $(subst +define+,-D,$(DEFS_$(1)))
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-ref elab model mutants formal synth clean
+.PHONY: all regs lint lint-regs lint-verilator lint-slang test test-unit test-top test-ref elab model mutants formal synth clean
 
 all: lint test elab
 
-# Lint every shipped build with both front ends
-lint: lint-verilator lint-slang
+# Register header, table and constant package from sw/plc_regs.csv
+regs:
+	python3 sw/gen_regs.py
+
+# Lint every shipped build with both front ends, after checking the generated register files
+lint: lint-regs lint-verilator lint-slang
+
+lint-regs:
+	@echo "lint: register files"; python3 sw/gen_regs.py --check
+	@cc -fsyntax-only -Wall -Werror sw/plc_regs.h
 
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \

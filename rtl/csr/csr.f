@@ -1,1 +1,2 @@
+rtl/csr/plc_regs_pkg.sv
 rtl/csr/plc_csr.sv

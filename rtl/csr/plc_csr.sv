@@ -3,7 +3,7 @@
 `include "plc_assert.svh"
 
 module plc_csr
-  import plc_pkg::*;
+  import plc_pkg::*, plc_regs_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -30,6 +30,8 @@ module plc_csr
     input  logic              maint_last_i,
     input  logic [GROUPS-1:0] grp_live_i,
 
+    output logic [REG_NEAR_BATCH_LIMIT_W-1:0] near_batch_limit_o,
+
     input pipe_events_t events_i,
     input logic         writeback_i,
     input logic         far_forward_i,
@@ -39,64 +41,48 @@ module plc_csr
     input err_event_t   far_rd_err_i,
     input err_event_t   far_wr_err_i,
 
+    input logic [1:0] near_row_switch_i,
+    input logic       repair_i,
+
     input logic      dbg_valid_i,
     input dbg_data_t dbg_data_i
 );
 
-  // Register offsets
-  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_GEOMETRY = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_POLICY = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_THRESH = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] REG_FP_LO = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_FP_HI = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_LO_L = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_LO_H = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_HI_L = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_HI_H = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_CMD = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_STATUS = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_L = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_H = 12'h04C;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO = 12'h050;
-  localparam logic [APB_ADDR_W-1:0] REG_DBG_CTRL = 12'h060;
-  localparam logic [APB_ADDR_W-1:0] REG_DBG_STATUS = 12'h064;
-  localparam logic [APB_ADDR_W-1:0] REG_DBG_DATA0 = 12'h068;
-  localparam logic [APB_ADDR_W-1:0] REG_DBG_DATA15 = 12'h0A4;
-  localparam logic [APB_ADDR_W-1:0] REG_COUNTER0 = 12'h100;
+  // Register ranges and counter slots
+  localparam logic [APB_ADDR_W-1:0] REG_DBG_DATA_LAST =
+      REG_DBG_DATA + 12'(4 * (REG_DBG_DATA_COUNT - 1));
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_FIRST = REG_HITS;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_LAST = REG_REPAIRS;
 
-  localparam logic [31:0] ID_VALUE = 32'h504C_4301;
-  localparam logic [31:0] THRESH_RESET = 32'h0030_2010;
-  localparam logic [31:0] FP_LO_RESET = 32'h0000_FFFF;
-  localparam logic [31:0] HOLE_RESET = 32'(SETS * ROW_SLOTS);
+  function automatic int unsigned counter_slot(input logic [APB_ADDR_W-1:0] offset);
+    return 32'(offset - REG_COUNTER_FIRST) >> 2;
+  endfunction
 
-  // Counter indices
-  localparam int unsigned CNT_HITS = 0;
-  localparam int unsigned CNT_SB_MISSES = 1;
-  localparam int unsigned CNT_BM_GROW = 2;
-  localparam int unsigned CNT_BM_RELOCATE = 3;
-  localparam int unsigned CNT_BM_EVICT = 4;
-  localparam int unsigned CNT_PRED_HITS = 5;
-  localparam int unsigned CNT_PRED_MISSES = 6;
-  localparam int unsigned CNT_LINES_FETCHED = 7;
-  localparam int unsigned CNT_LINES_USED = 8;
-  localparam int unsigned CNT_LINES_UNUSED = 9;
-  localparam int unsigned CNT_WRITEBACKS = 10;
-  localparam int unsigned CNT_FAR_FORWARDS = 11;
-  localparam int unsigned CNT_RAW_WAITS = 12;
-  localparam int unsigned CNT_ERR_NEAR_RD = 13;
-  localparam int unsigned CNT_ERR_NEAR_WR = 14;
-  localparam int unsigned CNT_ERR_FAR_RD = 15;
-  localparam int unsigned CNT_ERR_FAR_WR = 16;
-  localparam int unsigned CNT_HOLE_SLOTS = 17;
-  localparam int unsigned COUNTERS = 18;
-  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_LAST = REG_COUNTER0 + 12'(4 * (COUNTERS - 1));
+  localparam int unsigned CNT_HITS = counter_slot(REG_HITS);
+  localparam int unsigned CNT_SB_MISSES = counter_slot(REG_SB_MISSES);
+  localparam int unsigned CNT_BM_GROW = counter_slot(REG_BM_GROW);
+  localparam int unsigned CNT_BM_RELOCATE = counter_slot(REG_BM_RELOCATE);
+  localparam int unsigned CNT_BM_EVICT = counter_slot(REG_BM_EVICT);
+  localparam int unsigned CNT_PRED_HITS = counter_slot(REG_PRED_HITS);
+  localparam int unsigned CNT_PRED_MISSES = counter_slot(REG_PRED_MISSES);
+  localparam int unsigned CNT_LINES_FETCHED = counter_slot(REG_LINES_FETCHED);
+  localparam int unsigned CNT_LINES_USED = counter_slot(REG_LINES_USED);
+  localparam int unsigned CNT_LINES_UNUSED = counter_slot(REG_LINES_UNUSED);
+  localparam int unsigned CNT_WRITEBACKS = counter_slot(REG_WRITEBACKS);
+  localparam int unsigned CNT_FAR_FORWARDS = counter_slot(REG_FAR_FORWARDS);
+  localparam int unsigned CNT_RAW_WAITS = counter_slot(REG_RAW_WAITS);
+  localparam int unsigned CNT_ERR_NEAR_RD = counter_slot(REG_ERR_NEAR_RD);
+  localparam int unsigned CNT_ERR_NEAR_WR = counter_slot(REG_ERR_NEAR_WR);
+  localparam int unsigned CNT_ERR_FAR_RD = counter_slot(REG_ERR_FAR_RD);
+  localparam int unsigned CNT_ERR_FAR_WR = counter_slot(REG_ERR_FAR_WR);
+  localparam int unsigned CNT_HOLE_SLOTS = counter_slot(REG_HOLE_SLOTS);
+  localparam int unsigned CNT_ROW_SW_RD = counter_slot(REG_ROW_SW_RD);
+  localparam int unsigned CNT_ROW_SW_WR = counter_slot(REG_ROW_SW_WR);
+  localparam int unsigned CNT_REPAIRS = counter_slot(REG_REPAIRS);
+  localparam int unsigned COUNTERS = counter_slot(REG_COUNTER_LAST) + 1;
 
-  localparam int unsigned IRQ_MAINT = 0;
-  localparam int unsigned IRQ_ERROR = 1;
   localparam int unsigned LIVE_WINDOW = 3;
+  localparam int unsigned BATCH_W = REG_NEAR_BATCH_LIMIT_W;
 
   logic unused_apb;
   assign unused_apb = ^{apb_pstrb_i, apb_pprot_i};
@@ -106,6 +92,7 @@ module plc_csr
   logic      [          23:0]       thresh_q;
   logic      [          31:0]       fp_lo_q;
   logic      [          31:0]       fp_hi_q;
+  logic      [   BATCH_W-1:0]       near_batch_q;
   logic      [    ADDR_W-1:0]       maint_lo_q;
   logic      [    ADDR_W-1:0]       maint_hi_q;
   logic      [           1:0]       irq_enable_q;
@@ -141,8 +128,8 @@ module plc_csr
     else if (apb_pready_o) captured_q <= 1'b0;
     else if (setup) captured_q <= 1'b1;
   end
-  assign cmd_flush = apb_pwdata_i[0];
-  assign cmd_invalidate = apb_pwdata_i[1];
+  assign cmd_flush = apb_pwdata_i[REG_MAINT_CMD_FLUSH_LSB];
+  assign cmd_invalidate = apb_pwdata_i[REG_MAINT_CMD_INVALIDATE_LSB];
   assign cmd_ok = cmd_flush ^ cmd_invalidate;
 
   function automatic logic [31:0] dbg_word(input dbg_data_t data, input int unsigned word);
@@ -150,10 +137,12 @@ module plc_csr
     state = 128'(data.entry.state);
     case (word)
       0: return {24'd0, 4'(data.rank), data.entry.level, 1'b0, data.entry.valid};
-      1: return 32'(data.entry.tag);
-      2: return 32'(data.entry.start);
-      3: return 32'(data.entry.key);
-      4, 5, 6, 7: return state[32*(word-4)+:32];
+      REG_DBG_DATA_TAG: return 32'(data.entry.tag);
+      REG_DBG_DATA_START: return 32'(data.entry.start);
+      REG_DBG_DATA_KEY: return 32'(data.entry.key);
+      REG_DBG_DATA_STATE0, REG_DBG_DATA_STATE0 + 1, REG_DBG_DATA_STATE0 + 2,
+          REG_DBG_DATA_STATE0 + 3:
+      return state[32*(word-REG_DBG_DATA_STATE0)+:32];
       default: return '0;
     endcase
   endfunction
@@ -165,7 +154,7 @@ module plc_csr
     bad_value = 1'b0;
     read_value = '0;
     case (apb_paddr_i)
-      REG_ID: read_value = ID_VALUE;
+      REG_ID: read_value = REG_ID_RESET;
       REG_GEOMETRY: read_value = {9'd0, 7'(SB_LINES), 3'd0, 5'(TAGS), 3'd0, 5'(SET_W)};
       REG_POLICY: begin
         read_value = 32'(policy_q);
@@ -178,15 +167,19 @@ module plc_csr
         reg_writable = 1'b1;
         reg_marker   = 1'b1;
       end
-      REG_FP_LO: begin
+      REG_DEFAULT_FP_LO: begin
         read_value   = fp_lo_q;
         reg_writable = 1'b1;
         reg_marker   = 1'b1;
       end
-      REG_FP_HI: begin
+      REG_DEFAULT_FP_HI: begin
         read_value   = fp_hi_q;
         reg_writable = 1'b1;
         reg_marker   = 1'b1;
+      end
+      REG_NEAR_BATCH: begin
+        read_value   = 32'(near_batch_q);
+        reg_writable = 1'b1;
       end
       REG_MAINT_LO_L: begin
         read_value   = maint_lo_q[31:0];
@@ -227,15 +220,15 @@ module plc_csr
       REG_DBG_STATUS: read_value = 32'(dbg_done_q);
       default: begin
         reg_mapped = 1'b0;
-        if (apb_paddr_i >= REG_DBG_DATA0 && apb_paddr_i <= REG_DBG_DATA15 &&
+        if (apb_paddr_i >= REG_DBG_DATA && apb_paddr_i <= REG_DBG_DATA_LAST &&
             apb_paddr_i[1:0] == 2'd0) begin
           reg_mapped = 1'b1;
-          read_value = dbg_word(dbg_data_q, 32'(apb_paddr_i[7:2] - REG_DBG_DATA0[7:2]));
+          read_value = dbg_word(dbg_data_q, 32'(apb_paddr_i[7:2] - REG_DBG_DATA[7:2]));
         end
-        if (apb_paddr_i >= REG_COUNTER0 && apb_paddr_i <= REG_COUNTER_LAST &&
+        if (apb_paddr_i >= REG_COUNTER_FIRST && apb_paddr_i <= REG_COUNTER_LAST &&
             apb_paddr_i[1:0] == 2'd0) begin
           reg_mapped = 1'b1;
-          read_value = counter_q[(apb_paddr_i-REG_COUNTER0)>>2];
+          read_value = counter_q[(apb_paddr_i-REG_COUNTER_FIRST)>>2];
         end
       end
     endcase
@@ -301,12 +294,12 @@ module plc_csr
         marker_req.marker = MARK_THRESH;
         marker_req.data   = 32'(apb_pwdata_i[23:0]);
       end
-      REG_FP_LO: marker_req.marker = MARK_FP_LO;
-      REG_FP_HI: marker_req.marker = MARK_FP_HI;
+      REG_DEFAULT_FP_LO: marker_req.marker = MARK_FP_LO;
+      REG_DEFAULT_FP_HI: marker_req.marker = MARK_FP_HI;
       default: begin
         marker_req.kind = REQ_DEBUG;
         marker_req.set = apb_pwdata_i[SET_W-1:0];
-        marker_req.dbg_way = apb_pwdata_i[12+:WAY_W];
+        marker_req.dbg_way = apb_pwdata_i[REG_DBG_CTRL_WAY_LSB+:WAY_W];
       end
     endcase
   end
@@ -356,19 +349,21 @@ module plc_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      policy_q <= 2'd0;
-      thresh_q <= THRESH_RESET[23:0];
-      fp_lo_q <= FP_LO_RESET;
-      fp_hi_q <= '0;
+      policy_q <= REG_POLICY_RESET[1:0];
+      thresh_q <= REG_THRESH_RESET[23:0];
+      fp_lo_q <= REG_DEFAULT_FP_LO_RESET;
+      fp_hi_q <= REG_DEFAULT_FP_HI_RESET;
+      near_batch_q <= REG_NEAR_BATCH_RESET[BATCH_W-1:0];
       maint_lo_q <= '0;
       maint_hi_q <= '0;
-      irq_enable_q <= '0;
+      irq_enable_q <= REG_IRQ_RESET[1:0];
     end else if (write_done) begin
       case (apb_paddr_i)
         REG_POLICY: policy_q <= apb_pwdata_i[1:0];
         REG_THRESH: thresh_q <= apb_pwdata_i[23:0];
-        REG_FP_LO: fp_lo_q <= apb_pwdata_i;
-        REG_FP_HI: fp_hi_q <= apb_pwdata_i;
+        REG_DEFAULT_FP_LO: fp_lo_q <= apb_pwdata_i;
+        REG_DEFAULT_FP_HI: fp_hi_q <= apb_pwdata_i;
+        REG_NEAR_BATCH: near_batch_q <= apb_pwdata_i[REG_NEAR_BATCH_LIMIT_LSB+:BATCH_W];
         REG_MAINT_LO_L: maint_lo_q[31:0] <= apb_pwdata_i;
         REG_MAINT_LO_H: maint_lo_q[ADDR_W-1:32] <= apb_pwdata_i[ADDR_W-33:0];
         REG_MAINT_HI_L: maint_hi_q[31:0] <= apb_pwdata_i;
@@ -434,6 +429,7 @@ module plc_csr
 
   assign maint_lo_o = range_lo_q;
   assign maint_hi_o = range_hi_q;
+  assign near_batch_limit_o = near_batch_q;
 
   // Interrupts and error capture
   logic                   err_event;
@@ -459,11 +455,11 @@ module plc_csr
     end
   end
 
-  assign err_clear = write_done && apb_paddr_i == REG_IRQ_STATUS && apb_pwdata_i[IRQ_ERROR];
+  assign err_clear = write_done && apb_paddr_i == REG_IRQ_STATUS && apb_pwdata_i[REG_IRQ_ERROR_LSB];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_status_q <= '0;
+      irq_status_q <= REG_IRQ_RESET[1:0];
       err_valid_q  <= 1'b0;
       err_kind_q   <= ERR_NONE;
       err_addr_q   <= '0;
@@ -471,8 +467,8 @@ module plc_csr
       if (write_done && apb_paddr_i == REG_IRQ_STATUS) begin
         irq_status_q <= irq_status_q & ~apb_pwdata_i[1:0];
       end
-      if (maint_done) irq_status_q[IRQ_MAINT] <= 1'b1;
-      if (err_event) irq_status_q[IRQ_ERROR] <= 1'b1;
+      if (maint_done) irq_status_q[REG_IRQ_MAINT_LSB] <= 1'b1;
+      if (err_event) irq_status_q[REG_IRQ_ERROR_LSB] <= 1'b1;
 
       if (err_clear) begin
         err_valid_q <= 1'b0;
@@ -532,12 +528,15 @@ module plc_csr
     counter_step[CNT_ERR_FAR_RD] = error_count(ERR_FAR_RD);
     counter_step[CNT_ERR_FAR_WR] = error_count(ERR_FAR_WR);
     counter_step[CNT_HOLE_SLOTS] = 32'(signed'(events_i.hole_delta));
+    counter_step[CNT_ROW_SW_RD] = 32'(near_row_switch_i[0]);
+    counter_step[CNT_ROW_SW_WR] = 32'(near_row_switch_i[1]);
+    counter_step[CNT_REPAIRS] = 32'(repair_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      counter_q <= '0;
-      counter_q[CNT_HOLE_SLOTS] <= HOLE_RESET;
+      counter_q <= {COUNTERS{REG_COUNTER_RESET}};
+      counter_q[CNT_HOLE_SLOTS] <= REG_HOLE_SLOTS_RESET;
     end else begin
       for (int i = 0; i < COUNTERS; i++) counter_q[i] <= counter_q[i] + counter_step[i];
     end

@@ -715,38 +715,49 @@ module plc_slice
       .wr_ack_err_i    (wr_ack_err)
   );
 
+  // Batch limit held on a wire until the near scheduler takes it
+  logic [plc_regs_pkg::REG_NEAR_BATCH_LIMIT_W-1:0] near_batch_limit;
+  logic unused_near_batch_limit;
+
+  assign unused_near_batch_limit = ^near_batch_limit;
+
   // Registers
   plc_csr u_csr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .apb_psel_i     (apb_psel_i),
-      .apb_penable_i  (apb_penable_i),
-      .apb_pwrite_i   (apb_pwrite_i),
-      .apb_paddr_i    (apb_paddr_i),
-      .apb_pwdata_i   (apb_pwdata_i),
-      .apb_pstrb_i    (apb_pstrb_i),
-      .apb_pprot_i    (apb_pprot_i),
-      .apb_prdata_o   (apb_prdata_o),
-      .apb_pready_o   (apb_pready_o),
-      .apb_pslverr_o  (apb_pslverr_o),
-      .irq_o          (irq_o),
-      .csr_req_valid_o(csr_req_valid),
-      .csr_req_o      (csr_req),
-      .csr_req_ready_i(csr_req_ready),
-      .maint_lo_o     (maint_lo),
-      .maint_hi_o     (maint_hi),
-      .maint_last_i   (maint_last),
-      .grp_live_i     (grp_live),
-      .events_i       (events),
-      .writeback_i    (writeback),
-      .far_forward_i  (far_forward),
-      .raw_wait_i     (raw_wait),
-      .near_rd_err_i  (near_rd_err),
-      .near_wr_err_i  (near_wr_err),
-      .far_rd_err_i   (far_rd_err),
-      .far_wr_err_i   (far_wr_err),
-      .dbg_valid_i    (dbg_valid),
-      .dbg_data_i     (dbg_data)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .apb_psel_i        (apb_psel_i),
+      .apb_penable_i     (apb_penable_i),
+      .apb_pwrite_i      (apb_pwrite_i),
+      .apb_paddr_i       (apb_paddr_i),
+      .apb_pwdata_i      (apb_pwdata_i),
+      .apb_pstrb_i       (apb_pstrb_i),
+      .apb_pprot_i       (apb_pprot_i),
+      .apb_prdata_o      (apb_prdata_o),
+      .apb_pready_o      (apb_pready_o),
+      .apb_pslverr_o     (apb_pslverr_o),
+      .irq_o             (irq_o),
+      .csr_req_valid_o   (csr_req_valid),
+      .csr_req_o         (csr_req),
+      .csr_req_ready_i   (csr_req_ready),
+      .maint_lo_o        (maint_lo),
+      .maint_hi_o        (maint_hi),
+      .maint_last_i      (maint_last),
+      .grp_live_i        (grp_live),
+      .events_i          (events),
+      .writeback_i       (writeback),
+      .far_forward_i     (far_forward),
+      .raw_wait_i        (raw_wait),
+      .near_rd_err_i     (near_rd_err),
+      .near_wr_err_i     (near_wr_err),
+      .far_rd_err_i      (far_rd_err),
+      .far_wr_err_i      (far_wr_err),
+      .dbg_valid_i       (dbg_valid),
+      .dbg_data_i        (dbg_data),
+      .near_batch_limit_o(near_batch_limit),
+      // Tied off until the near scheduler reports its row switches
+      .near_row_switch_i ('0),
+      // Tied off until the miss engine reports its repair steps
+      .repair_i          ('0)
   );
 
   // Checks

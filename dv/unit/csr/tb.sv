@@ -35,38 +35,44 @@ module tb;
   err_event_t                    far_err = '0;
   logic                          dbg_valid = 1'b0;
   dbg_data_t                     dbg_data = '0;
+  logic         [           7:0] near_batch_limit;
+  logic         [           1:0] near_row_switch = '0;
+  logic                          repair = 1'b0;
 
   plc_csr dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .apb_psel_i     (psel),
-      .apb_penable_i  (penable),
-      .apb_pwrite_i   (pwrite),
-      .apb_paddr_i    (paddr),
-      .apb_pwdata_i   (pwdata),
-      .apb_pstrb_i    (4'hF),
-      .apb_pprot_i    (3'd0),
-      .apb_prdata_o   (prdata),
-      .apb_pready_o   (pready),
-      .apb_pslverr_o  (pslverr),
-      .irq_o          (irq),
-      .csr_req_valid_o(req_valid),
-      .csr_req_o      (req),
-      .csr_req_ready_i(req_ready),
-      .maint_lo_o     (maint_lo),
-      .maint_hi_o     (maint_hi),
-      .maint_last_i   (maint_last),
-      .grp_live_i     (grp_live),
-      .events_i       (events),
-      .writeback_i    (writeback),
-      .far_forward_i  (far_forward),
-      .raw_wait_i     (raw_wait),
-      .near_rd_err_i  (near_err.kind == ERR_NEAR_RD ? near_err : '0),
-      .near_wr_err_i  (near_err.kind == ERR_NEAR_WR ? near_err : '0),
-      .far_rd_err_i   (far_err.kind == ERR_FAR_RD ? far_err : '0),
-      .far_wr_err_i   (far_err.kind == ERR_FAR_WR ? far_err : '0),
-      .dbg_valid_i    (dbg_valid),
-      .dbg_data_i     (dbg_data)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .apb_psel_i        (psel),
+      .apb_penable_i     (penable),
+      .apb_pwrite_i      (pwrite),
+      .apb_paddr_i       (paddr),
+      .apb_pwdata_i      (pwdata),
+      .apb_pstrb_i       (4'hF),
+      .apb_pprot_i       (3'd0),
+      .apb_prdata_o      (prdata),
+      .apb_pready_o      (pready),
+      .apb_pslverr_o     (pslverr),
+      .irq_o             (irq),
+      .csr_req_valid_o   (req_valid),
+      .csr_req_o         (req),
+      .csr_req_ready_i   (req_ready),
+      .maint_lo_o        (maint_lo),
+      .maint_hi_o        (maint_hi),
+      .maint_last_i      (maint_last),
+      .grp_live_i        (grp_live),
+      .events_i          (events),
+      .writeback_i       (writeback),
+      .far_forward_i     (far_forward),
+      .raw_wait_i        (raw_wait),
+      .near_rd_err_i     (near_err.kind == ERR_NEAR_RD ? near_err : '0),
+      .near_wr_err_i     (near_err.kind == ERR_NEAR_WR ? near_err : '0),
+      .far_rd_err_i      (far_err.kind == ERR_FAR_RD ? far_err : '0),
+      .far_wr_err_i      (far_err.kind == ERR_FAR_WR ? far_err : '0),
+      .dbg_valid_i       (dbg_valid),
+      .dbg_data_i        (dbg_data),
+      .near_batch_limit_o(near_batch_limit),
+      .near_row_switch_i (near_row_switch),
+      .repair_i          (repair)
   );
 
   // Scoreboard
@@ -145,6 +151,8 @@ module tb;
   endtask
 
   // Register map as software sees it
+  localparam int unsigned COUNTERS = 21;
+  localparam int unsigned HOLE_SLOT = 17;
   localparam logic [31:0] GEOMETRY = {9'd0, 7'(SB_LINES), 3'd0, 5'(TAGS), 3'd0, 5'(SET_W)};
 
   typedef struct {
@@ -161,6 +169,7 @@ module tb;
       '{12'h00C, "THRESH", 32'h00302010, 32'h00FFFFFF},
       '{12'h010, "DEFAULT_FP_LO", 32'h0000FFFF, 32'hFFFFFFFF},
       '{12'h014, "DEFAULT_FP_HI", 32'h0, 32'hFFFFFFFF},
+      '{12'h018, "NEAR_BATCH", 32'h8, 32'h000000FF},
       '{12'h020, "MAINT_LO_L", 32'h0, 32'hFFFFFFFF},
       '{12'h024, "MAINT_LO_H", 32'h0, 32'h0000FFFF},
       '{12'h028, "MAINT_HI_L", 32'h0, 32'hFFFFFFFF},
@@ -174,8 +183,8 @@ module tb;
       '{12'h064, "DBG_STATUS", 32'h0, 32'h0}
   };
 
-  logic [11:0] unmapped[13] = '{
-      12'h018,
+  logic [11:0] unmapped[14] = '{
+      12'h01A,
       12'h01C,
       12'h038,
       12'h03C,
@@ -183,7 +192,8 @@ module tb;
       12'h05C,
       12'h0A8,
       12'h0FC,
-      12'h148,
+      12'h154,
+      12'h158,
       12'h200,
       12'hFFC,
       12'h002,
@@ -197,9 +207,11 @@ module tb;
     $display("registers: reset values and access");
     foreach (regs[i]) expect_reg(regs[i].addr, regs[i].reset, regs[i].name);
     for (int i = 0; i < 16; i++) expect_reg(12'h068 + 12'(4 * i), '0, $sformatf("DBG_DATA%0d", i));
-    for (int i = 0; i < 17; i++)
-      expect_reg(12'h100 + 12'(4 * i), '0, $sformatf("counter 0x%03h", 32'h100 + 4 * i));
-    expect_reg(12'h144, 32'(SETS * 256), "HOLE_SLOTS");
+    for (int i = 0; i < COUNTERS; i++) begin
+      if (i == HOLE_SLOT) expect_reg(12'h144, 32'(SETS * 256), "HOLE_SLOTS");
+      else expect_reg(12'h100 + 12'(4 * i), '0, $sformatf("counter 0x%03h", 32'h100 + 4 * i));
+    end
+    check(near_batch_limit == 8'd8, "batch limit output at reset");
 
     // Write-only registers read as zero
     expect_reg(12'h030, '0, "MAINT_CMD");
@@ -218,14 +230,28 @@ module tb;
       end
     end
     for (int i = 0; i < 16; i++) write_reg(12'h068 + 12'(4 * i), '1, 1'b1);
-    for (int i = 0; i < 18; i++) write_reg(12'h100 + 12'(4 * i), '1, 1'b1);
+    for (int i = 0; i < COUNTERS; i++) write_reg(12'h100 + 12'(4 * i), '1, 1'b1);
     expect_reg(12'h100, '0, "HITS after refused write");
+    expect_reg(12'h148, '0, "ROW_SW_RD after refused write");
+    expect_reg(12'h150, '0, "REPAIRS after refused write");
 
     // Unmapped and unaligned addresses
     foreach (unmapped[i]) begin
       read_reg(unmapped[i], value, 1'b1);
       write_reg(unmapped[i], '1, 1'b1);
     end
+
+    // The batch limit drives its output at once and sends no marker
+    accepted.delete();
+    write_reg(12'h018, 32'hFFFF_FF03, 1'b0);
+    check(near_batch_limit == 8'h03, $sformatf(
+          "batch limit output %0d after write", near_batch_limit));
+    write_reg(12'h018, 32'h0000_0000, 1'b0);
+    check(near_batch_limit == 8'h00, "batch limit output 0 after write");
+    expect_reg(12'h018, 32'h0, "NEAR_BATCH after writing 0");
+    write_reg(12'h018, 32'h0000_0008, 1'b0);
+    repeat (3) @(negedge clk);
+    check(accepted.size() == 0, "no marker for NEAR_BATCH writes");
 
     // Reserved policy value
     write_reg(12'h008, 32'h1, 1'b0);
@@ -432,13 +458,13 @@ module tb;
   endtask
 
   // Counters against a running model
-  logic [31:0] model         [18];
+  logic [31:0] model         [COUNTERS];
   bit          events_on = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (model[i]) model[i] = '0;
-      model[17] = 32'(SETS * 256);
+      model[HOLE_SLOT] = 32'(SETS * 256);
     end else begin
       model[0] += 32'(events.hit);
       model[1] += 32'(events.sb_miss);
@@ -458,6 +484,9 @@ module tb;
       model[15] += 32'(far_err.valid && far_err.kind == ERR_FAR_RD);
       model[16] += 32'(far_err.valid && far_err.kind == ERR_FAR_WR);
       model[17] += 32'(int'(events.hole_delta));
+      model[18] += 32'(near_row_switch[0]);
+      model[19] += 32'(near_row_switch[1]);
+      model[20] += 32'(repair);
     end
   end
 
@@ -483,11 +512,15 @@ module tb;
       writeback <= 1'($urandom());
       far_forward <= 1'($urandom());
       raw_wait <= 1'($urandom());
+      near_row_switch <= 2'($urandom());
+      repair <= 1'($urandom());
     end else begin
       events <= '0;
       writeback <= 1'b0;
       far_forward <= 1'b0;
       raw_wait <= 1'b0;
+      near_row_switch <= '0;
+      repair <= 1'b0;
     end
   end
 
@@ -498,7 +531,7 @@ module tb;
       repeat (500 + 300 * round) @(negedge clk);
       events_on = 0;
       repeat (2) @(negedge clk);
-      for (int i = 0; i < 18; i++) begin
+      for (int i = 0; i < COUNTERS; i++) begin
         expect_reg(12'h100 + 12'(4 * i), model[i], $sformatf(
                    "counter 0x%03h round %0d", 32'h100 + 4 * i, round));
       end
