@@ -42,6 +42,9 @@ You choose the geometry of a build with preprocessor defines, which ``plc_pkg`` 
      - 32, 64
      - Lines per super-block
 
+A build with a value outside its range stops at elaboration with an error that names the
+parameter.
+
 The following values are fixed or derived from the defines.
 
 .. list-table::

@@ -84,6 +84,17 @@ module plc_csr
   localparam int unsigned LIVE_WINDOW = 3;
   localparam int unsigned BATCH_W = REG_NEAR_BATCH_LIMIT_W;
 
+  // Reject a geometry outside the supported range
+  if (SETS < 64 || SETS > 2048 || (SETS & (SETS - 1)) != 0) begin : g_bad_sets
+    $fatal(1, "SETS is %0d, it must be a power of two from 64 to 2048", SETS);
+  end
+  if (TAGS != 8 && TAGS != 16) begin : g_bad_tags
+    $fatal(1, "TAGS is %0d, it must be 8 or 16", TAGS);
+  end
+  if (SB_LINES != 32 && SB_LINES != 64) begin : g_bad_sb_lines
+    $fatal(1, "SB_LINES is %0d, it must be 32 or 64", SB_LINES);
+  end
+
   logic unused_apb;
   assign unused_apb = ^{apb_pstrb_i, apb_pprot_i};
 
