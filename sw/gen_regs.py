@@ -50,6 +50,8 @@ def load():
                     fail(f"{DEFINITION}:{line}: bad bits {row['bits']}")
                 register["fields"].append(field)
             elif kind == "value" and register:
+                if not row["value"].isdigit():
+                    fail(f"{DEFINITION}:{line}: value of {row['name']} is not a number")
                 (field or register)["values"].append(row)
             else:
                 fail(f"{DEFINITION}:{line}: unexpected row kind {kind!r}")
@@ -104,8 +106,8 @@ def header(items):
             define(f"{item['macro']}_RESET", f"0x{reset:08X}u")
         elif reset:
             params = list(dict.fromkeys(t.lower() for t in TOKEN.findall(reset) if not t.isdigit()))
-            body = TOKEN.sub(lambda m: m[0] + "u" if m[0].isdigit() else f"(unsigned)({m[0].lower()})",
-                             reset)
+            body = TOKEN.sub(
+                lambda m: m[0] + "u" if m[0].isdigit() else f"(unsigned)({m[0].lower()})", reset)
             define(f"{item['macro']}_RESET({', '.join(params)})", f"({body})")
         for value in item["values"]:
             define(value["name"], f"{value['value']}u")
@@ -183,7 +185,9 @@ def table(items):
             if values:
                 meaning = f"{meaning} ({values})" if meaning else values
             if meaning:
-                bits = f"{field['msb']}:{field['lsb']}" if field["msb"] != field["lsb"] else field["msb"]
+                bits = field["msb"]
+                if field["msb"] != field["lsb"]:
+                    bits = f"{field['msb']}:{field['lsb']}"
                 parts.append(f"[{bits}] {meaning}")
         fields = ", ".join(parts)
         if reg["text"]:
@@ -216,6 +220,8 @@ def main():
     for path, text in outputs.items():
         target = ROOT / path
         if target.exists() and target.read_text() == text:
+            if not args.check:
+                print(f"gen_regs: {path} is up to date")
             continue
         if args.check:
             print(f"gen_regs: {path} differs from {DEFINITION}, run make regs")
