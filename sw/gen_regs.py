@@ -156,7 +156,7 @@ def package(items):
             define("int unsigned", f"{stem}_W", str(field["msb"] - field["lsb"] + 1))
         for value in values:
             define("int unsigned", f"REG_{value['name']}", value["value"])
-    return "\n".join(lines + ["", "endpackage", ""])
+    return "\n".join(lines + ["", "endpackage", "// verilator lint_on UNUSEDPARAM", ""])
 
 
 def table(items):

@@ -142,3 +142,4 @@ package plc_regs_pkg;
   localparam logic [plc_pkg::APB_ADDR_W-1:0] REG_REPAIRS = 12'h150;
 
 endpackage
+// verilator lint_on UNUSEDPARAM
