@@ -833,7 +833,7 @@ marked marker is written through the acceptance order.
      - 8
      - [7:0] number of consecutive near operations to one row after which a near channel
        switches rows if another row has an allowed operation. 0 and 1 both mean no
-       batching.
+       batching. A write applies at once, outside the acceptance order.
    * - 0x020
      - ``MAINT_LO_L``
      - RW
