@@ -15,13 +15,15 @@
 #define SLOT_BITS 8
 #define PRED_SETS 512
 #define PRED_WAYS 4
+#define MAX_ARMED 256
 
 enum { LS_ABSENT = 0, LS_FETCHED = 1, LS_CLEAN = 2, LS_DIRTY = 3 };
 enum { POLICY_LRU_EXPAND = 0, POLICY_MAX_AVG = 1, POLICY_MAX_MIN = 2 };
 enum { CASE_GROW = 0, CASE_RELOCATE = 1, CASE_EVICT = 2 };
 enum { TRACE_SB_MISS = 1, TRACE_BM_GROW = 2, TRACE_BM_RELOCATE = 3, TRACE_BM_EVICT = 4,
-       TRACE_MAINT = 5 };
-enum { EVICT_MISS, EVICT_FLUSH, EVICT_INVALIDATE };
+       TRACE_MAINT = 5, TRACE_REPAIR = 6 };
+enum { EVICT_MISS, EVICT_FLUSH, EVICT_INVALIDATE, EVICT_REPAIR };
+enum { RESP_OKAY = 0, RESP_SLVERR = 2 };
 
 typedef struct {
   int valid;
@@ -31,6 +33,8 @@ typedef struct {
   int level;
   uint32_t key;
   int rank;
+  uint64_t failed;
+  int repair;
 } entry_t;
 
 typedef struct {
@@ -125,6 +129,11 @@ static struct {
   queue_t events;
   queue_t writebacks;
   counters_t count;
+
+  // Far reads armed to fail, by line address, and repairs still to be decided
+  uint64_t armed[MAX_ARMED];
+  int armed_count;
+  int repairs_pending;
 } model;
 
 // Small helpers
@@ -627,18 +636,21 @@ static void evict_entry(int set_index, int way, int mode) {
   int line;
 
   if (mode == EVICT_MISS) pred_update(entry->key, used);
-  model.count.lines_used += (uint32_t)popcount64(used);
-  model.count.lines_unused += (uint32_t)popcount64(present & ~used);
+  if (mode != EVICT_REPAIR) {
+    model.count.lines_used += (uint32_t)popcount64(used);
+    model.count.lines_unused += (uint32_t)popcount64(present & ~used);
+  }
   model.count.hole_slots += (uint32_t)popcount64(present);
+  if (entry->repair) model.repairs_pending--;
 
-  // Write back or drop dirty lines
+  // Write back or drop dirty lines, never the failed data of a far read error
   for (line = 0; line < model.sb_lines; line++) {
     uint64_t addr;
     line_node_t *node;
     if (entry->state[line] != LS_DIRTY) continue;
     addr = line_address(entry->tag, set_index, line);
     node = map_find(&model.dirty, addr);
-    if (mode != EVICT_INVALIDATE) {
+    if (mode != EVICT_INVALIDATE && !((entry->failed >> line) & 1)) {
       writeback_t record;
       record.line_addr = (int64_t)addr;
       if (node)
@@ -659,6 +671,38 @@ static void event_add_victim(event_t *event, const entry_t *entry) {
   event->evict_tag[event->count] = entry->tag;
   event->evict_start[event->count] = entry->start;
   event->count++;
+}
+
+// Far read errors
+
+static int take_armed(uint64_t line_addr) {
+  int i;
+  for (i = 0; i < model.armed_count; i++) {
+    if (model.armed[i] != line_addr) continue;
+    model.armed[i] = model.armed[--model.armed_count];
+    return 1;
+  }
+  return 0;
+}
+
+// Mark the lines of a far read decision whose read is armed to fail
+static void fetch_lines(entry_t *entry, int set_index, uint64_t lines) {
+  int line;
+  for (line = 0; line < model.sb_lines; line++) {
+    if (!((lines >> line) & 1)) continue;
+    if (!take_armed(line_address(entry->tag, set_index, line))) continue;
+    entry->failed |= 1ull << line;
+    if (!entry->repair) model.repairs_pending++;
+    entry->repair = 1;
+  }
+}
+
+static entry_t *find_entry(int set_index, uint64_t tag) {
+  set_t *set = set_get(set_index);
+  int way;
+  for (way = 0; way < model.tags; way++)
+    if (set->way[way].valid && set->way[way].tag == tag) return &set->way[way];
+  return NULL;
 }
 
 // Request handling
@@ -729,7 +773,10 @@ static void block_miss(int set_index, int way, int line, int write, int full) {
   // Grow by the missing line
   entry->state[line] = write ? LS_DIRTY : LS_CLEAN;
   model.count.hole_slots--;
-  if (!full) model.count.lines_fetched++;
+  if (!full) {
+    model.count.lines_fetched++;
+    fetch_lines(entry, set_index, 1ull << line);
+  }
   rank_touch(set, way);
   early_update(entry);
 }
@@ -796,6 +843,7 @@ static void sb_miss(int set_index, uint64_t tag, int line, int hint, int write, 
   rank_insert(set, way);
   model.count.hole_slots -= (uint32_t)need;
   model.count.lines_fetched += (uint32_t)(full ? need - 1 : need);
+  fetch_lines(entry, set_index, full ? footprint & ~(1ull << line) : footprint);
   early_update(entry);
 }
 
@@ -845,6 +893,8 @@ void plc_ref_reset(void) {
   queue_init(&model.writebacks, sizeof(writeback_t));
   memset(&model.count, 0, sizeof(model.count));
   model.count.hole_slots = (uint32_t)model.sets * ROW_SLOTS;
+  model.armed_count = 0;
+  model.repairs_pending = 0;
 }
 
 void plc_ref_init(int sets, int tags, int sb_lines, int slice_id) {
@@ -868,26 +918,42 @@ void plc_ref_init(int sets, int tags, int sb_lines, int slice_id) {
 int plc_ref_read(int64_t addr, int hint, svBitVecVal *data) {
   uint64_t line_addr = request_line_address(addr);
   const line_node_t *node;
+  const entry_t *entry;
   uint8_t bytes[LINE_BYTES];
 
   request(addr, hint, 0, 0);
+
+  // Fail the reads of a line whose far read failed, until a full write or the repair
+  entry = find_entry(request_set(addr), request_tag(addr));
+  if (entry && ((entry->failed >> request_line(addr)) & 1)) {
+    memset(data, 0, LINE_BYTES);
+    return RESP_SLVERR;
+  }
   node = map_find(&model.dirty, line_addr);
   if (node)
     memcpy(bytes, node->data, LINE_BYTES);
   else
     far_line(line_addr, bytes);
   bytes_to_vector(bytes, data);
-  return 0;
+  return RESP_OKAY;
 }
 
 int plc_ref_write(int64_t addr, int hint, const svBitVecVal *data, const svBitVecVal *strb) {
   uint64_t line_addr = request_line_address(addr);
   uint8_t bytes[LINE_BYTES];
   line_node_t *node;
+  entry_t *entry;
   int full = strb[0] == 0xFFFFFFFFu && strb[1] == 0xFFFFFFFFu;
   int byte;
 
   request(addr, hint, 1, full);
+
+  // A full write replaces failed fill data, and a partial write to it fails unmerged
+  entry = find_entry(request_set(addr), request_tag(addr));
+  if (entry && ((entry->failed >> request_line(addr)) & 1)) {
+    if (!full) return RESP_SLVERR;
+    entry->failed &= ~(1ull << request_line(addr));
+  }
 
   // Merge the strobed bytes over the current line
   node = map_find(&model.dirty, line_addr);
@@ -898,8 +964,38 @@ int plc_ref_write(int64_t addr, int hint, const svBitVecVal *data, const svBitVe
   vector_to_bytes(data, bytes);
   for (byte = 0; byte < LINE_BYTES; byte++)
     if ((strb[byte / 32] >> (byte % 32)) & 1) node->data[byte] = bytes[byte];
-  return 0;
+  return RESP_OKAY;
 }
+
+void plc_ref_fail_far_read(int64_t line_addr) {
+  if (model.armed_count < MAX_ARMED) model.armed[model.armed_count++] = (uint64_t)line_addr;
+}
+
+int plc_ref_repair(int set_index, int64_t tag) {
+  set_t *set = set_get(set_index);
+  event_t event;
+  int way;
+
+  for (way = 0; way < model.tags; way++)
+    if (set->way[way].valid && set->way[way].tag == (uint64_t)tag && set->way[way].repair) break;
+  if (way == model.tags) return 0;
+
+  // Evict the whole super-block as the only victim
+  memset(&event, 0, sizeof(event));
+  event.kind = TRACE_REPAIR;
+  event.set = set_index;
+  event.tag = set->way[way].tag;
+  event.start = set->way[way].start;
+  event_add_victim(&event, &set->way[way]);
+  evict_entry(set_index, way, EVICT_REPAIR);
+  rank_compact(set);
+  queue_push(&model.events, &event);
+  return 1;
+}
+
+int plc_ref_repairs_pending(void) { return model.repairs_pending; }
+
+int plc_ref_armed_far_reads(void) { return model.armed_count; }
 
 void plc_ref_marker(int offset, int value) {
   uint32_t bits = (uint32_t)value;

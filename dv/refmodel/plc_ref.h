@@ -26,6 +26,15 @@ void plc_ref_far_pattern(int64_t line_addr, svBitVecVal *data);
 int plc_ref_read(int64_t addr, int hint, svBitVecVal *data);
 // A legal write (strb is 64 bits); returns the expected BRESP.
 int plc_ref_write(int64_t addr, int hint, const svBitVecVal *data, const svBitVecVal *strb);
+// Far read errors. The next far read of line_addr that a decision makes is to fail. Requests
+// to that line decided after it get SLVERR until a full write to the line or the repair.
+void plc_ref_fail_far_read(int64_t line_addr);
+// A repair step of the failed super-block (set, tag); returns 0 when none is waiting there.
+int plc_ref_repair(int set, int64_t tag);
+// Failed super-blocks whose repair is not decided yet, and armed reads not decided yet.
+int plc_ref_repairs_pending(void);
+int plc_ref_armed_far_reads(void);
+
 // A marker: offset is the register byte offset (0x008, 0x00C, 0x010, 0x014), value as written.
 void plc_ref_marker(int offset, int value);
 // A maintenance step of the walker for one set (flush = 1, invalidate = 0) over [lo, hi].

@@ -13,7 +13,7 @@
 
 enum { ABSENT = 0, FETCHED = 1, CLEAN = 2, DIRTY = 3 };
 enum { LRU_EXPAND = 0, MAX_AVG = 1, MAX_MIN = 2 };
-enum { SB_MISS = 1, BM_GROW = 2, BM_RELOCATE = 3, BM_EVICT = 4, MAINT = 5 };
+enum { SB_MISS = 1, BM_GROW = 2, BM_RELOCATE = 3, BM_EVICT = 4, MAINT = 5, REPAIR = 6 };
 
 static int passed;
 static int failed;
@@ -831,6 +831,109 @@ static void case_maintenance(void) {
   end_case();
 }
 
+static void case_far_read_error(void) {
+  svBitVecVal data[WORDS];
+  svBitVecVal part[WORDS];
+  svBitVecVal full[WORDS];
+  svBitVecVal merged[WORDS];
+  svBitVecVal back[WORDS];
+  const svBitVecVal strb[2] = {0x0000FFFFu, 0x0u};
+  const uint64_t a_tag[1] = {9};
+  const uint64_t b_tag[1] = {11};
+  const int at_zero[1] = {0};
+  int64_t back_addr;
+  int used;
+  int unused;
+  int misses;
+  int resp;
+  int word;
+  begin_case("far read error and repair");
+  setup(64, 8, 64, 0);
+  set_default_fp(fp_lines(16));
+
+  // Line 7 of A fails and is never rewritten
+  plc_ref_fail_far_read(line_addr(9, 24, 7));
+  expect(plc_ref_armed_far_reads() == 1, "one armed far read");
+  read_line(9, 24, 0, 0x77, NULL);
+  expect(plc_ref_armed_far_reads() == 0 && plc_ref_repairs_pending() == 1,
+         "miss takes the armed read, armed %d pending %d", plc_ref_armed_far_reads(),
+         plc_ref_repairs_pending());
+  fill_data(part, 0x41);
+  write_line(9, 24, 10, 1, part, strb);
+  fill_data(full, 0x42);
+  write_line(9, 24, 12, 1, full, full_strb);
+  resp = plc_ref_read(address(9, 24, 7), 1, data);
+  expect(resp == 2, "read of the failed line answers %d", resp);
+  resp = plc_ref_write(address(9, 24, 7), 1, part, strb);
+  expect(resp == 2, "partial write of the failed line answers %d", resp);
+  resp = plc_ref_read(address(9, 24, 7), 1, data);
+  expect(resp == 2, "failed line stays failed after a partial write, %d", resp);
+  read_line(9, 24, 9, 1, data);
+  expect_pattern(data, line_addr(9, 24, 9));
+  drain_events();
+  used = plc_ref_counter(0x120);
+  unused = plc_ref_counter(0x124);
+
+  // Repair writes back lines 10 and 12 only and makes no predictor update
+  expect(plc_ref_repair(24, 5) == 0, "repair of a tag without an error refused");
+  expect(plc_ref_repair(24, 9) == 1, "repair of A accepted");
+  expect_event(REPAIR, 24, 9, 0, 1, a_tag, at_zero, 0);
+  plc_ref_far_pattern(line_addr(9, 24, 10), merged);
+  for (word = 0; word < 4; word++) merged[word] = part[word];
+  expect(plc_ref_writeback_pop(&back_addr, back) && back_addr == line_addr(9, 24, 10) &&
+             memcmp(back, merged, sizeof(merged)) == 0,
+         "repair writes back merged line 10");
+  expect(plc_ref_writeback_pop(&back_addr, back) && back_addr == line_addr(9, 24, 12) &&
+             memcmp(back, full, sizeof(full)) == 0,
+         "repair writes back line 12");
+  expect(!plc_ref_writeback_pop(&back_addr, back), "failed line 7 not written back");
+  expect(plc_ref_counter(0x120) == used && plc_ref_counter(0x124) == unused,
+         "repair adds to LINES_USED or LINES_UNUSED");
+  expect(plc_ref_counter(0x144) == 64 * 256, "HOLE_SLOTS %d after the repair",
+         plc_ref_counter(0x144));
+  expect(plc_ref_repairs_pending() == 0 && plc_ref_repair(24, 9) == 0, "second repair refused");
+  misses = plc_ref_counter(0x118);
+  read_line(9, 24, 0, 0x77, NULL);
+  expect(plc_ref_counter(0x118) == misses + 1, "lookup after the repair misses the table");
+  read_line(9, 24, 7, 0x77, data);
+  expect_pattern(data, line_addr(9, 24, 7));
+  drain_events();
+
+  // A full write replaces the failed data of line 3 of B and the repair writes it back
+  plc_ref_fail_far_read(line_addr(11, 25, 3));
+  read_line(11, 25, 0, 0x78, NULL);
+  resp = plc_ref_read(address(11, 25, 3), 1, data);
+  expect(resp == 2, "read before the full write answers %d", resp);
+  write_line(11, 25, 3, 1, full, full_strb);
+  write_line(11, 25, 3, 1, part, strb);
+  read_line(11, 25, 3, 1, back);
+  memcpy(merged, full, sizeof(merged));
+  for (word = 0; word < 4; word++) merged[word] = part[word];
+  expect(memcmp(back, merged, sizeof(merged)) == 0, "read after the full write");
+  drain_events();
+  expect(plc_ref_repair(25, 11) == 1, "repair of B accepted");
+  expect_event(REPAIR, 25, 11, 0, 1, b_tag, at_zero, 0);
+  expect(plc_ref_writeback_pop(&back_addr, back) && back_addr == line_addr(11, 25, 3) &&
+             memcmp(back, merged, sizeof(merged)) == 0,
+         "repair writes back the rewritten line 3");
+  expect(!plc_ref_writeback_pop(&back_addr, back), "one write-back for B");
+
+  // A failed block-miss read fails its own request, and a full-write miss reads nothing
+  plc_ref_fail_far_read(line_addr(12, 26, 20));
+  plc_ref_fail_far_read(line_addr(13, 26, 2));
+  write_line(13, 26, 2, 1, full, full_strb);
+  expect(plc_ref_armed_far_reads() == 2, "full-write miss took an armed read");
+  drain_events();
+  read_line(12, 26, 0, 1, NULL);
+  drain_events();
+  resp = plc_ref_read(address(12, 26, 20), 1, data);
+  expect(resp == 2, "block miss on a failing line answers %d", resp);
+  expect(plc_ref_repairs_pending() == 1 && plc_ref_armed_far_reads() == 1,
+         "pending %d armed %d after the block miss", plc_ref_repairs_pending(),
+         plc_ref_armed_far_reads());
+  end_case();
+}
+
 static void case_strobes(void) {
   svBitVecVal first[WORDS];
   svBitVecVal second[WORDS];
@@ -1128,6 +1231,7 @@ int main(void) {
   case_early_update();
   case_predictor_replacement();
   case_maintenance();
+  case_far_read_error();
   case_strobes();
   case_trace_layout();
   case_random();

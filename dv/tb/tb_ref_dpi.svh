@@ -48,3 +48,10 @@ import "DPI-C" function int plc_ref_dump(
   output bit [127:0] state
 );
 import "DPI-C" function int plc_ref_counter(input int offset);
+import "DPI-C" function void plc_ref_fail_far_read(input longint line_addr);
+import "DPI-C" function int plc_ref_repair(
+  input int set,
+  input longint tag
+);
+import "DPI-C" function int plc_ref_repairs_pending();
+import "DPI-C" function int plc_ref_armed_far_reads();
