@@ -20,6 +20,17 @@ and the testbench compares every response and its data, the decision trace, the 
 write-backs, the tag dump, the counters and the error status with the model. The tag
 dump is compared only in runs without injected errors.
 
+The reference model also predicts far read errors. A test arms an error on a line in the
+far memory model and in the reference model together, and the next far read of that line
+that a decision makes then fails in both. The model answers SLVERR to every request to
+the failed line until a full write to it or the repair step, changes no data on a partial
+write to it, and applies the repair when the slice traces a step of kind 6. The repair
+evicts the super-block with no predictor update and nothing added to ``LINES_USED`` or
+``LINES_UNUSED``, and it writes back the dirty lines except a failed line that no full
+write has replaced. The trace record, the responses, the write-backs and the far memory
+contents are then compared as in any other run. A test fails if an armed error was never
+read or a failed super-block was never repaired.
+
 You run the regression with ``make test-top``. The list ``dv/tests/cases/regression.txt``
 gives each run as test, seed, defines and run arguments. To run one test by hand, you
 build the testbench as the runner does and start it with ``+test=<name> +seed=<n>``. A
@@ -144,9 +155,64 @@ Each test replays one case of Design Review in several sets or with both kinds o
      - A fill, a flush of a dirty line, its refetch and three 64-line misses in one set
      - S3
      - Passes
+   * - ``r1_held_both``
+     - A fill of lines 0 to 3 and 8 with a read, a full write and a read held on line 8,
+       then a block miss on line 5 that shifts line 8 while the fill is in flight, with
+       reads, a full and a partial write held on the shift. The test checks that no far
+       data arrived before the block miss and that line 8 moved up one slot.
+     - R1
+     - Passes
 
-Error tests
------------
+Corner tests
+------------
+
+These tests drive the miss engine into layouts and races that random traffic reaches
+rarely. Each one is checked against the model like every other run, and the checks below
+are made in addition. Unless noted, they run on the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``wrap_evict``
+     - A 47-line resident placed at slot 224, so that lines 32 and up sit past slot 255,
+       with reads and full and partial writes on both sides of the row end, a block miss
+       that grows it into slot 15, and its eviction by a super-block miss with dirty lines
+       on both sides. The placement and the slots of lines 31, 32 and 63 are checked, and
+       the tag dump is compared after each step.
+     - Passes
+   * - ``reloc_inflight``
+     - Block miss case 2 on ``S`` while its neighbor ``N`` has dirty lines, 16 near reads
+       held for 300 cycles and near writes outstanding, followed by reads and writes of
+       ``N`` decided after the relocation. ``N`` moves into the gap behind it and, in
+       alternate rounds, past a third resident.
+     - Passes
+   * - ``wbb_read``
+     - Dirty lines evicted by a super-block miss and read again while the far B of their
+       write-back is held for 1,500 cycles. The reads must return the written data, and
+       each one must be decided while its write-back is still open. The far model fails
+       the run if a read and a write of one line are outstanding together.
+       ``FAR_FORWARDS`` is reported.
+     - Passes
+   * - ``forward_wbb``
+     - ``wbb_read`` with ``FAR_FORWARDS`` required to be above 0
+     - Fails, listed, because write-back buffer forwarding is not built
+   * - ``pending_merge``
+     - A partial write, a read and a full write attached to one pending line in that
+       order, on the demanded line and on fetched lines. The read returns the fill data
+       merged with the partial write, worked out in the test as well as in the model, and
+       the line ends with the full write's data.
+     - Passes
+   * - ``bm_policies``
+     - 2,500 random requests under each of LRU_EXPAND, MAX_AVG and MAX_MIN, over four
+       sets and ``TAGS`` + 1 super-blocks, with footprints of 16 lines and up. The count
+       of each block-miss case traced under each policy must equal the model's and be at
+       least 10. The counts are printed. Runs on the default build and on 64 sets with 16
+       tags.
+     - Passes
 
 The error tests inject memory errors and check the error rules of Porgy-LLC Slice
 Interface, section Errors, together with the counters, ``ERR_ADDR``, ``ERR_INFO`` and the
@@ -172,8 +238,24 @@ interrupt.
        every write-back has its B.
      - Passes
    * - ``err_far_read``
-     - A far read error in mid-fill with dirty lines above the failed one. Requests
-       decided before the repair get SLVERR, and the repair evicts the super-block.
+     - A far read error on line 7 of a 16-line fill with dirty lines above it (review row
+       R6). Requests to line 7 decided before the repair get SLVERR, a partial write to it
+       changes nothing, reads above it return their data, and the repair writes lines 10,
+       12 and 15 back. A new resident then takes the freed slots, and the old lines are
+       read back from far memory. The same key must miss the history table.
+     - Fails, listed, because far read error repair is not built
+   * - ``s6_full_write_failed_fill``
+     - A full write attached to a pending line before its far read fails, with a read and
+       a partial write before it in two of three rounds and a partial write after it in
+       one. The earlier requests get SLVERR, the full write and later requests are OKAY,
+       and after the repair far memory holds the full write merged with the later partial
+       write, checked in the test against the far memory model.
+     - Fails, listed, because far read error repair is not built
+   * - ``s5_error_mshrs_full``
+     - Sixteen one-line read misses in different sets whose far reads all fail, a 17th
+       miss behind them, and a read and a write to every failed line. Every request must
+       be answered, requests to failed lines get SLVERR, 16 repairs must be traced, and
+       the failed lines then read far memory.
      - Fails, listed, because far read error repair is not built
    * - ``err_reset``
      - Errors of every kind except far reads, then a reset and a full comparison
@@ -247,7 +329,7 @@ Each counterexample of the Murphi models is written up as a test case in
      - ``r3_own_victim``
    * - ``murphi_r4_full_write_far_order``
      - Message 4
-     - ``r4_two_records``
+     - ``m1_full_write_far_order``, and ``r4_two_records`` with far reads
    * - ``murphi_held_write_overtaken``
      - Message 5
      - ``c1_overtake``
@@ -256,16 +338,48 @@ Each counterexample of the Murphi models is written up as a test case in
      - ``c3_frb_deadlock``
    * - ``murphi_pipe_lookup_same_cycle``
      - Pipeline 1
-     - No directed test yet. Only ``random`` reaches a request right behind a miss to
-       its line.
+     - ``pipe_lookup_same_cycle``
    * - ``murphi_pipe_retire_after_lookup``
      - Pipeline 2
-     - No directed top-level test yet. The ``miss_engine`` unit test, ``random`` and the
-       review tests reach it.
+     - ``pipe_retire_after_lookup``
    * - ``murphi_pipe_s1_bypass``
      - Pipeline 4
-     - No directed test yet. Back-to-back requests to one absent super-block in
-       ``r1_two_ops_one_line`` and ``random`` reach it.
+     - ``pipe_s1_bypass``
+
+The three findings of Ordering Models, section Findings, are covered as follows. The
+ordering of far writes after full-write allocations is ``m1_full_write_far_order``, the
+stage 3 lookup in the cycle of the allocation is ``pipe_lookup_same_cycle``, and the
+lookup hit on an MSHR that retires is ``pipe_retire_after_lookup``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``m1_full_write_far_order``
+     - With an empty default footprint, a full write allocates line 3 of ``Y``, a
+       super-block miss evicts ``Y`` while the far B of its write-back is held for 300 to
+       900 cycles, a second full write allocates the line again without a far read, and a
+       flush evicts it. Far memory must end with the second data, and the far model fails
+       the run if two writes of the line are outstanding together. At least two of the
+       four rounds must decide the second allocation while the first write-back is open.
+     - Passes
+   * - ``pipe_lookup_same_cycle``
+     - A read miss and a write of its line, a write miss and a read of its line, and a
+       block miss and a write of its line, each pair accepted in consecutive cycles (at
+       least 8 of 12 pairs must be), then a read of the line
+     - Passes
+   * - ``pipe_retire_after_lookup``
+     - A read miss on ``S``, a read of ``T`` in its set, and a second read of ``S`` swept
+       cycle by cycle over the 96 cycles before the measured miss latency. The sweep must
+       include second reads answered after the fill and second reads answered as hits.
+     - Passes
+   * - ``pipe_s1_bypass``
+     - Two reads of one absent super-block accepted 1 to 5 cycles apart, four times each.
+       The trace must show one super-block miss per pair, and ``HITS`` is compared.
+     - Passes
 
 Planned tests
 =============
@@ -280,25 +394,12 @@ regression when its part lands.
    * - Test
      - Drives and checks
      - Waits for
-   * - ``err_far_read``
-     - In the regression now, and fails until its part is built
+   * - ``err_far_read``, ``s5_error_mshrs_full``, ``s6_full_write_failed_fill``
+     - In the regression now, and fail until their part is built
      - Far read error repair
-   * - ``s5_error_mshrs_full``
-     - Sixteen read misses in different sets hold every MSHR, every far read fails, and
-       a 17th miss waits for an MSHR. Every request must be answered, requests to failed
-       lines get SLVERR, no read returns old slot contents with OKAY, and every repair is
-       traced with kind 6.
-     - Far read error repair
-   * - ``s6_full_write_failed_fill``
-     - A full write to line ``L`` while a super-block miss fetches it, answered OKAY, then
-       a failed far read of ``L``. The repair must write the written data back, and a
-       later read returns it.
-     - Far read error repair
-   * - ``wbb_forward``
-     - A read of a line whose write-back is outstanding with its far B held. The read
-       must return the written-back data, ``FAR_FORWARDS`` counts it, and the far port
-       never has a read and a write of one line outstanding together. ``r4_two_records``
-       is run again with forwarding.
+   * - ``forward_wbb``
+     - In the regression now, and fails until its part is built. ``r4_two_records`` is
+       to be run again with forwarding.
      - Write-back buffer forwarding
    * - ``row_batch``
      - Near operations to several rows waiting together. Operations to the open row must

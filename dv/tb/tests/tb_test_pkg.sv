@@ -11,6 +11,7 @@ package tb_test_pkg;
   `include "tb_tests_review.svh"
   `include "tb_tests_targets.svh"
   `include "tb_tests_errors.svh"
+  `include "tb_tests_corner.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -106,6 +107,54 @@ package tb_test_pkg;
       end
       "err_reset": begin
         tb_err_reset_test t = new(name, env);
+        test = t;
+      end
+      "wrap_evict": begin
+        tb_wrap_evict_test t = new(name, env);
+        test = t;
+      end
+      "reloc_inflight": begin
+        tb_reloc_inflight_test t = new(name, env);
+        test = t;
+      end
+      "wbb_read", "forward_wbb": begin
+        tb_wbb_read_test t = new(name, env);
+        test = t;
+      end
+      "r1_held_both": begin
+        tb_r1_held_test t = new(name, env);
+        test = t;
+      end
+      "pending_merge": begin
+        tb_pending_merge_test t = new(name, env);
+        test = t;
+      end
+      "s6_full_write_failed_fill": begin
+        tb_s6_test t = new(name, env);
+        test = t;
+      end
+      "s5_error_mshrs_full": begin
+        tb_s5_test t = new(name, env);
+        test = t;
+      end
+      "bm_policies": begin
+        tb_bm_policies_test t = new(name, env);
+        test = t;
+      end
+      "m1_full_write_far_order": begin
+        tb_m1_far_order_test t = new(name, env);
+        test = t;
+      end
+      "pipe_lookup_same_cycle": begin
+        tb_pipe_same_cycle_test t = new(name, env);
+        test = t;
+      end
+      "pipe_retire_after_lookup": begin
+        tb_pipe_retire_test t = new(name, env);
+        test = t;
+      end
+      "pipe_s1_bypass": begin
+        tb_pipe_bypass_test t = new(name, env);
         test = t;
       end
       default: test = null;

@@ -13,13 +13,9 @@ class tb_error_scoreboard extends tb_scoreboard;
   int undefined_from[longint][$];
   int full_writes[longint][$];
 
-  // Lines whose fill fails, by the order of their miss, and the repair that ends them
-  int failed_fill[longint];
-  int repaired_at[longint];
+  // Repair steps traced, and the far read errors armed in both models
   int repairs;
-  int repair_used;
-  int repair_unused;
-  int repair_dropped;
+  bit [47:0] far_read_faults[$];
 
   // Near read errors on hits, by near line, not yet answered upstream
   longint near_line_of[longint];
@@ -41,12 +37,8 @@ class tb_error_scoreboard extends tb_scoreboard;
     loose = 1'b0;
     undefined_from.delete();
     full_writes.delete();
-    failed_fill.delete();
-    repaired_at.delete();
     repairs = 0;
-    repair_used = 0;
-    repair_unused = 0;
-    repair_dropped = 0;
+    far_read_faults.delete();
     near_line_of.delete();
     near_errors_open.delete();
     near_seen = 0;
@@ -109,18 +101,11 @@ class tb_error_scoreboard extends tb_scoreboard;
     return 1'b0;
   endfunction
 
-  // A request to a failed line decided after its miss, before its repair and before any full write
-  function bit in_failed_fill(tb_entry entry);
-    longint line_addr;
-    line_addr = line_key(entry.addr);
-    if (!failed_fill.exists(line_addr) || entry.order <= failed_fill[line_addr]) return 1'b0;
-    if (repaired_at.exists(line_addr) && entry.order >= repaired_at[line_addr]) return 1'b0;
-    if (full_writes.exists(line_addr))
-      foreach (full_writes[line_addr][i])
-      if (full_writes[line_addr][i] > failed_fill[line_addr] &&
-          full_writes[line_addr][i] <= entry.order)
-        return 1'b0;
-    return 1'b1;
+  // Arm a far read error in the memory and in the model, for the next read of the line
+  function void fail_far_read(bit [47:0] addr);
+    far_mem.fail_read(addr);
+    plc_ref_fail_far_read(line_key(addr));
+    far_read_faults.push_back(addr);
   endfunction
 
   function bit take_near_error(longint line_addr);
@@ -140,28 +125,11 @@ class tb_error_scoreboard extends tb_scoreboard;
     return count;
   endfunction
 
-  // Feed a partial write to a failed line without strobes, so it is decided as usual but
-  // changes no data
+  // Note full writes, which define a line again after a near or far write error
   virtual function void feed_entry(tb_entry entry);
-    longint line_addr;
-    line_addr = line_key(entry.addr);
     if (entry.kind == ENTRY_WRITE && entry.strb == '1)
-      full_writes[line_addr].push_back(entry.order);
-    if (entry.kind == ENTRY_WRITE && in_failed_fill(entry)) begin
-      entry.expected_resp = plc_ref_write(longint'(entry.addr), int'(entry.hint), entry.wdata, '0);
-      collect(entry.order);
-      return;
-    end
+      full_writes[line_key(entry.addr)].push_back(entry.order);
     super.feed_entry(entry);
-  endfunction
-
-  // A failed line holds data again once a full write has reached it
-  function bit rewritten(longint line_addr, int order);
-    if (full_writes.exists(line_addr))
-      foreach (full_writes[line_addr][i])
-      if (full_writes[line_addr][i] > failed_fill[line_addr] && full_writes[line_addr][i] < order)
-        return 1'b1;
-    return 1'b0;
   endfunction
 
   virtual function void check_read(tb_entry entry, int id);
@@ -180,8 +148,8 @@ class tb_error_scoreboard extends tb_scoreboard;
       return;
     end
 
-    // Check the reads that an error must fail
-    if (expect_slverr.exists(entry.order) || in_failed_fill(entry)) begin
+    // Check the reads that an error must fail, the model's far read errors among them
+    if (expect_slverr.exists(entry.order) || entry.expected_resp == int'(RESP_SLVERR)) begin
       check(up.rresp == RESP_SLVERR && up.rlast, $sformatf(
             "read %0d (ID %0d, %h) RRESP %0d RLAST %0d, expected SLVERR after a memory error",
             entry.order,
@@ -227,7 +195,7 @@ class tb_error_scoreboard extends tb_scoreboard;
             "write %0d (ID %0d, %h) BRESP %0d", entry.order, id, entry.addr, up.bresp));
       return;
     end
-    if (expect_slverr.exists(entry.order) || in_failed_fill(entry)) begin
+    if (expect_slverr.exists(entry.order) || entry.expected_resp == int'(RESP_SLVERR)) begin
       check(up.bresp == RESP_SLVERR, $sformatf(
             "write %0d (ID %0d, %h) BRESP %0d, expected SLVERR after a memory error",
             entry.order,
@@ -265,25 +233,9 @@ class tb_error_scoreboard extends tb_scoreboard;
     return last.write.resp == RESP_OKAY && last.write.data == last.data;
   endfunction
 
-  // Replay a repair step as a flush of the failed super-block alone
+  // Apply a repair step to the model at its place in the order and compare its record
   virtual function void on_trace(bit [TRACE_W-1:0] bits);
     trace_t t;
-    trace_t expected;
-    bit [EVENT_W-1:0] event_bits;
-    bit [47:0] base;
-    int tag;
-    int data0;
-    int model_tag;
-    int start;
-    int key;
-    int used;
-    int present;
-    bit [127:0] state;
-    bit found;
-    longint line_addr;
-    bit [511:0] data;
-    tb_expected_writeback record;
-
     t = trace_t'(bits);
     if (t.kind != TRACE_REPAIR) begin
       super.on_trace(bits);
@@ -291,6 +243,7 @@ class tb_error_scoreboard extends tb_scoreboard;
     end
     trace_count++;
     repairs++;
+    dut_traces.push_back(bits);
     if (int'(t.order) < fed || int'(t.order) > entries.size()) begin
       fail($sformatf(
            "repair step with order %0d out of place (%0d fed, %0d accepted)",
@@ -301,74 +254,12 @@ class tb_error_scoreboard extends tb_scoreboard;
       return;
     end
     feed_to(int'(t.order) - 1);
-
-    // Find the failed super-block of this set
-    tag = -1;
-    foreach (failed_fill[failed]) begin
-      if (repaired_at.exists(failed) || set_of(48'(failed << 6)) != int'(t.set)) continue;
-      tag  = tag_of(48'(failed << 6));
-      base = 48'(failed << 6) & ~48'(SB_LINES * 64 - 1);
-    end
-    if (tag < 0) begin
-      fail($sformatf("repair step in set %0d without a failed fill", t.set));
+    if (plc_ref_repair(int'(t.set), longint'(t.tag)) == 0) begin
+      fail($sformatf("repair step of tag %h in set %0d, which has no far read error", t.tag, t.set
+           ));
       return;
     end
-    foreach (failed_fill[failed])
-    if (tag_of(48'(failed << 6)) == tag && set_of(48'(failed << 6)) == int'(t.set))
-      repaired_at[failed] = int'(t.order);
-
-    // Take the resident's layout and line counts from the model
-    found = 1'b0;
-    for (
-        int i = 0; plc_ref_dump(int'(t.set), i, data0, model_tag, start, key, state) != 0; i++
-    ) begin
-      if (model_tag != tag) continue;
-      found   = 1'b1;
-      used    = 0;
-      present = 0;
-      for (int j = 0; j < SB_LINES; j++) begin
-        if (state[2*j+:2] != 2'd0) present++;
-        if (state[2*j+:2] >= 2'd2) used++;
-      end
-      repair_used += used;
-      repair_unused += present - used;
-      break;
-    end
-    check(found, $sformatf("repair of tag %h in set %0d, which the model does not hold", tag, t.set
-          ));
-    if (!found) return;
-
-    plc_ref_maint(int'(t.set), 1, longint'(base), longint'(base));
-    if (plc_ref_event_pop(event_bits) == 0) begin
-      fail("model gave no event for the repair");
-      return;
-    end
-    expected = trace_t'({t.order, event_bits});
-    expected.kind = TRACE_REPAIR;
-    expected.tag = TAG_W'(tag);
-    expected.start = SLOT_W'(start);
-    dut_traces.push_back(bits);
-    model_events.push_back(expected[EVENT_W-1:0]);
-    model_event_orders.push_back(int'(t.order));
-
-    // Expect write-backs of the other dirty lines, and of a failed line only after a full write
-    while (plc_ref_writeback_pop(
-        line_addr, data
-    ) != 0) begin
-      if (failed_fill.exists(line_addr) && !rewritten(line_addr, int'(t.order))) begin
-        repair_dropped++;
-        continue;
-      end
-      record = new();
-      record.line_addr = line_addr;
-      record.data = data;
-      record.sequence_number = writeback_count++;
-      record.order = int'(t.order);
-      writebacks.push_back(record);
-      expected_by_line[line_addr].push_back(record);
-    end
-    match_writes();
-    compare_traces();
+    collect(int'(t.order));
   endfunction
 
 endclass
@@ -529,13 +420,14 @@ class tb_error_test extends tb_test;
           ));
     check(esb.open_near_errors() == 0, $sformatf(
           "%0d near read errors not answered with SLVERR", esb.open_near_errors()));
+    check(plc_ref_armed_far_reads() == 0, $sformatf(
+          "%0d armed far read errors on lines no decision read", plc_ref_armed_far_reads()));
+    check(plc_ref_repairs_pending() == 0, $sformatf(
+          "%0d far read errors without a repair step", plc_ref_repairs_pending()));
     env.counter_adjust['h134] = int'(env.near_mem.read_errors);
     env.counter_adjust['h138] = int'(env.near_mem.write_errors);
     env.counter_adjust['h13C] = int'(env.far_mem.read_errors);
     env.counter_adjust['h140] = int'(env.far_mem.write_errors);
-    env.counter_adjust['h120] = -esb.repair_used;
-    env.counter_adjust['h124] = -esb.repair_unused;
-    env.counter_adjust['h128] = -esb.repair_dropped;
     $display("[%0d] errors given: near R %0d B %0d, far R %0d B %0d; SLVERR reads %0d writes %0d",
              env.cycle, env.near_mem.read_errors, env.near_mem.write_errors,
              env.far_mem.read_errors, env.far_mem.write_errors, esb.slverr_reads,
@@ -842,17 +734,16 @@ class tb_err_far_read_test extends tb_error_test;
 
   // A far read error in the middle of a fill, with dirty lines above the failed one. Requests
   // to the failed line decided before the repair get SLVERR, and a partial write among them
-  // changes no data. The repair evicts the super-block like a flush of it alone, with no
-  // predictor update and nothing added to LINES_USED or LINES_UNUSED.
+  // changes no data. The repair evicts the super-block with no predictor update and nothing
+  // added to LINES_USED or LINES_UNUSED, and a new resident then takes its slots.
   task body();
-    bit [47:0] failing;
     bit [15:0] hint;
     int set;
     int tag;
     int miss;
     int order;
     longint beats;
-    int again[4] = '{7, 10, 12, 15};
+    int again[6] = '{7, 8, 10, 12, 14, 15};
 
     set  = 24;
     tag  = 9;
@@ -863,17 +754,17 @@ class tb_err_far_read_test extends tb_error_test;
 
     // Fill of 16 lines whose line 7 fails
     phase("fill with a far read error on line 7");
-    failing = env.addr_of(tag, set, 7);
-    env.far_mem.fail_read(failing);
+    esb.fail_far_read(env.addr_of(tag, set, 7));
     beats = env.far_mem.r_count;
     miss = env.sb.entries.size();
-    esb.failed_fill[longint'(failing)>>6] = miss;
     void'(env.read(env.addr_of(tag, set, 0), 1, hint));
     env.wait_accepted(miss + 1);
     write_at(tag, set, 10, 2, rng.line(), rng.strobes(), order);
     write_at(tag, set, 12, 3, rng.line(), '1, order);
+    write_at(tag, set, 15, 3, rng.line(), '1, order);
     read_at(tag, set, 7, 4, order);
     write_at(tag, set, 7, 5, rng.line(), 64'h0000_FFFF_0000_FFFF, order);
+    read_at(tag, set, 8, 6, order);
     read_at(tag, set, 9, 6, order);
     read_at(tag, set, 15, 7, order);
     check(env.far_mem.r_count == beats, "fill data arrived before the requests were decided");
@@ -887,6 +778,11 @@ class tb_err_far_read_test extends tb_error_test;
     expect_error_counts();
     expect_capture("far read error");
     clear_error("far read error");
+
+    // A new resident takes the freed slots before the old lines are read back
+    phase("new resident over the repaired slots");
+    read_at(tag + 1, set, 0, 10, order);
+    env.wait_idle();
 
     // The same key misses the table, because a repair makes no predictor update
     phase("super-block read again after the repair");
