@@ -65,6 +65,16 @@ class tb_corner_test extends tb_test;
     return 1'b0;
   endfunction
 
+  // A far write of the line that the model expected and the far memory acknowledged
+  function bit writeback_done(longint line);
+    env.sb.feed_all();
+    foreach (env.sb.writebacks[i])
+    if (env.sb.writebacks[i].line_addr == line && env.sb.writebacks[i].write != null &&
+        env.sb.writebacks[i].write.completed)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Slot of a resident line in the model's layout
   function int model_slot(int tag, int set, int line);
     int data0;
@@ -114,7 +124,9 @@ class tb_wrap_evict_test extends tb_corner_test;
   task body();
     int set;
     int start;
-    bit [511:0] data;
+    int low;
+    int high;
+    int written[6] = '{0, 31, 32, 40, 46, 63};
     if (!needs_default_lines()) return;
     for (int k = 0; k < 2; k++) begin
       set = 40 + k;
@@ -132,19 +144,10 @@ class tb_wrap_evict_test extends tb_corner_test;
       env.reg_write(12'h030, 32'h2);
       env.wait_maint_done(SETS * 20 + 20000);
 
-      // W of 47 lines from slot 224, lines 32 and up past the row end
-      phase("W wraps the row end");
+      // W of 47 lines from slot 224, with requests on both sides of the row end held on its fill
+      phase("W wraps the row end, with requests on both sides held on the fill");
       env.set_default_fp(lines(0, 46));
       send_read(206, set, 3, 2);
-      env.drain();
-      start = model_start(206, set);
-      check(start == 224, $sformatf("W placed at slot %0d, expected 224", start));
-      check(model_slot(206, set, 31) == 255 && model_slot(206, set, 32) == 0, $sformatf(
-            "lines 31 and 32 of W at slots %0d and %0d", model_slot(206, set, 31), model_slot(
-            206, set, 32)));
-
-      // Requests on both sides of the wrap, some still on the fill
-      phase("reads and writes on both sides of the wrap");
       send_write(206, set, 31, 3, '1);
       send_write(206, set, 32, 4, rng.strobes());
       send_read(206, set, 31, 5);
@@ -153,6 +156,11 @@ class tb_wrap_evict_test extends tb_corner_test;
       send_write(206, set, 46, 8, '1);
       send_read(206, set, 46, 9);
       send_read(206, set, 30, 10);
+      start = model_start(206, set);
+      low   = model_slot(206, set, 31);
+      high  = model_slot(206, set, 32);
+      check(start == 224 && low == 255 && high == 0, $sformatf(
+            "W placed at slot %0d with lines 31 and 32 at %0d and %0d", start, low, high));
 
       // Grow W across the row end into slot 15, which shifts no line
       phase("block miss grows W into slot 15");
@@ -160,8 +168,8 @@ class tb_wrap_evict_test extends tb_corner_test;
       send_read(206, set, 63, 12);
       send_write(206, set, 40, 13, '1);
       check_layout(set);
-      check(model_slot(206, set, 63) == 15, $sformatf("line 63 of W at slot %0d",
-                                                       model_slot(206, set, 63)));
+      check(model_slot(206, set, 63) == 15, $sformatf(
+            "line 63 of W at slot %0d", model_slot(206, set, 63)));
 
       // Touch every other resident, so W is the least recent, then evict it
       phase("evict W with dirty lines on both sides");
@@ -172,7 +180,9 @@ class tb_wrap_evict_test extends tb_corner_test;
       send_read(206, set, 32, 17);
       send_read(206, set, 63, 18);
       check_layout(set);
-      check(model_start(206, set) != 224, "W still at slot 224 after its eviction");
+      foreach (written[i])
+      check(writeback_done(line_addr(206, set, written[i])), $sformatf(
+            "line %0d of W not written back to far memory", written[i]));
     end
   endtask
 
@@ -208,7 +218,7 @@ class tb_reloc_inflight_test extends tb_corner_test;
 
       // Hits on N held in the near memory when the block miss of S is decided
       phase("reads and writes of N in flight, then the block miss on S");
-      env.near_mem.read_latency = 300;
+      env.near_mem.read_latency  = 300;
       env.near_mem.write_latency = k < 2 ? 300 : 40;
       for (int l = 0; l < 16; l++) send_read(222, set, l, 3 + l % 4);
       send_write(222, set, 5, 7, '1);
@@ -223,7 +233,7 @@ class tb_reloc_inflight_test extends tb_corner_test;
       send_write(222, set, 11, 14, '1);
       send_read(222, set, 2, 15);
       send_read(222, set, 11, 15);
-      env.near_mem.read_latency = 40;
+      env.near_mem.read_latency  = 40;
       env.near_mem.write_latency = 40;
       check_layout(set);
       new_start = model_start(222, set);
@@ -279,8 +289,7 @@ class tb_wbb_read_test extends tb_corner_test;
     env.drain();
     env.reg_read(12'h12C, forwards);
     $display("[%0d] FAR_FORWARDS %0d", env.cycle, forwards);
-    if (expect_forward)
-      check(forwards > 0, "no far read served from the write-back buffer");
+    if (expect_forward) check(forwards > 0, "no far read served from the write-back buffer");
   endtask
 
 endclass
@@ -305,7 +314,7 @@ class tb_pending_merge_test extends tb_corner_test;
     if (!needs_default_lines()) return;
     env.far_mem.read_latency = 400;
     for (int k = 0; k < 4; k++) begin
-      set = 70 + k;
+      set  = 70 + k;
       line = k == 0 ? 0 : 3 + 4 * k;
       phase($sformatf("PW, R, FW, R on pending line %0d in set %0d", line, set));
       env.set_default_fp(lines(0, 15));
@@ -431,17 +440,17 @@ class tb_s6_test extends tb_corner_test;
       expected = full;
       if (k == 1) for (int b = 0; b < 64; b++) if (strb[b]) expected[8*b+:8] = partial[8*b+:8];
       check(env.far_mem.read_errors == longint'(k + 1), "far read error not given");
-      check(ksb.repairs == k + 1, $sformatf("%0d repair steps traced, expected %0d", ksb.repairs,
-                                            k + 1));
-      check(env.far_mem.mem.exists(line_addr(tag, set, 6)) &&
-                env.far_mem.mem[line_addr(tag, set, 6)] == expected,
+      check(ksb.repairs == k + 1, $sformatf(
+            "%0d repair steps traced, expected %0d", ksb.repairs, k + 1));
+      check(env.far_mem.mem.exists(line_addr(tag, set, 6)) && env.far_mem.mem[line_addr(tag, set, 6
+            )] == expected,
             "far memory does not hold the full write of the failed line after the repair");
-      check(env.far_mem.mem.exists(line_addr(tag, set, 9)) &&
-                env.far_mem.mem[line_addr(tag, set, 9)] == other,
-            "far memory does not hold line 9 after the repair");
-      check(env.sb.entries[order].expected_resp == int'(RESP_OKAY) &&
+      check(env.far_mem.mem.exists(line_addr(tag, set, 9)) && env.far_mem.mem[line_addr(tag, set, 9
+            )] == other, "far memory does not hold line 9 after the repair");
+      check(
+          env.sb.entries[order].expected_resp == int'(RESP_OKAY) &&
                 env.sb.entries[order].expected_data == full,
-            "model read after the full write is not its data");
+          "model read after the full write is not its data");
       foreach (reads[i])
       check(env.sb.entries[reads[i]].expected_resp == int'(RESP_SLVERR),
             "model answers a read before the full write OKAY");
@@ -495,17 +504,24 @@ class tb_s5_test extends tb_s6_test;
     void'(env.read(env.addr_of(272, first + 16, 0), 16, env.fresh_hint()));
     for (int i = 0; i < 16; i++) begin
       void'(env.read(env.addr_of(271, first + i, 1), 17 + i, env.fresh_hint()));
-      void'(env.write(env.addr_of(271, first + i, 1), 17 + i, env.fresh_hint(), rng.line(),
-                      i % 2 == 0 ? '1 : rng.strobes()));
+      void'(env.write(
+          env.addr_of(
+              271, first + i, 1
+          ),
+          17 + i,
+          env.fresh_hint(),
+          rng.line(),
+          i % 2 == 0 ? '1 : rng.strobes()
+      ));
     end
     env.wait_idle();
     env.far_mem.read_latency = 150;
-    check(env.far_mem.read_errors == 16, $sformatf("%0d far read errors given, expected 16",
-                                                   env.far_mem.read_errors));
+    check(env.far_mem.read_errors == 16, $sformatf(
+          "%0d far read errors given, expected 16", env.far_mem.read_errors));
     check(ksb.repairs == 16, $sformatf("%0d repair steps traced, expected 16", ksb.repairs));
     foreach (failed_reads[i])
-    check(env.sb.entries[failed_reads[i]].expected_resp == int'(RESP_SLVERR),
-          "model answers a failed miss OKAY");
+      check(env.sb.entries[failed_reads[i]].expected_resp == int'(RESP_SLVERR),
+            "model answers a failed miss OKAY");
 
     // The failed lines read from far memory after the repairs
     phase("read the failed lines again");
@@ -638,12 +654,11 @@ class tb_m1_far_order_test extends tb_corner_test;
       env.wait_maint_done(SETS * 20 + 20000);
       send_read(281, set, 3, 5);
       env.wait_idle();
-      check(env.far_mem.mem.exists(line_addr(281, set, 3)) &&
-                env.far_mem.mem[line_addr(281, set, 3)] == second,
-            "far memory does not hold the second write");
+      check(env.far_mem.mem.exists(line_addr(281, set, 3)) && env.far_mem.mem[line_addr(281, set, 3
+            )] == second, "far memory does not hold the second write");
     end
-    $display("[%0d] %0d of 4 second allocations decided with the first write-back open",
-             env.cycle, open);
+    $display("[%0d] %0d of 4 second allocations decided with the first write-back open", env.cycle,
+             open);
     check(open >= 2, $sformatf(
           "only %0d of 4 second allocations decided while the first write-back was open", open));
   endtask
@@ -665,9 +680,9 @@ class tb_pipe_same_cycle_test extends tb_corner_test;
     adjacent = 0;
     env.set_default_fp(64'h0);
     for (int k = 0; k < 12; k++) begin
-      set = 110 + k;
+      set   = 110 + k;
       first = env.sb.entries.size();
-      strb = k % 4 == 3 ? rng.strobes() : '1;
+      strb  = k % 4 == 3 ? rng.strobes() : '1;
       case (k % 3)
         0: begin
           phase($sformatf("read miss and a write of its line in set %0d", set));
@@ -728,10 +743,10 @@ class tb_pipe_retire_test extends tb_corner_test;
 
     // Sweep the second read of S over the end of the fill
     phase("second read swept over the release of the first");
-    held = 0;
+    held  = 0;
     quick = 0;
     for (int k = 0; k < 96; k++) begin
-      set = 121 + k;
+      set   = 121 + k;
       delay = fill_latency - 100 + k;
       order = env.sb.entries.size();
       void'(env.read(env.addr_of(301, set, 1), 1, env.fresh_hint()));
@@ -768,7 +783,7 @@ class tb_pipe_bypass_test extends tb_corner_test;
     env.set_default_fp(lines(0, 3));
     foreach (gaps[i]) gaps[i] = 0;
     for (int k = 0; k < 20; k++) begin
-      set = 130 + k;
+      set   = 130 + k;
       order = env.sb.entries.size();
       void'(env.read(env.addr_of(311, set, 0), 1, env.fresh_hint()));
       env.wait_accepted(order + 1);

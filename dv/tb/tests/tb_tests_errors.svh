@@ -158,7 +158,7 @@ class tb_error_scoreboard extends tb_scoreboard;
             up.rresp,
             up.rlast
             ));
-      if (up.rresp == RESP_OKAY)
+      if (up.rresp == RESP_OKAY && entry.expected_resp == int'(RESP_OKAY))
         check(up.rdata == entry.expected_data, $sformatf(
               "read %0d (ID %0d, %h) answered OKAY with wrong data", entry.order, id, entry.addr));
       void'(take_near_error(line_addr));
@@ -756,7 +756,7 @@ class tb_err_far_read_test extends tb_error_test;
     phase("fill with a far read error on line 7");
     esb.fail_far_read(env.addr_of(tag, set, 7));
     beats = env.far_mem.r_count;
-    miss = env.sb.entries.size();
+    miss  = env.sb.entries.size();
     void'(env.read(env.addr_of(tag, set, 0), 1, hint));
     env.wait_accepted(miss + 1);
     write_at(tag, set, 10, 2, rng.line(), rng.strobes(), order);
