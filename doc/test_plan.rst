@@ -181,8 +181,9 @@ are made in addition. Unless noted, they run on the default build.
      - A 47-line resident placed at slot 224, so that lines 32 and up sit past slot 255,
        with reads and full and partial writes on both sides of the row end, a block miss
        that grows it into slot 15, and its eviction by a super-block miss with dirty lines
-       on both sides. The placement and the slots of lines 31, 32 and 63 are checked, and
-       the tag dump is compared after each step.
+       on both sides. The placement, the slots of lines 31, 32 and 63 and the far writes of
+       six dirty lines on both sides are checked, and the tag dump is compared after the
+       growth and after the eviction.
      - Passes
    * - ``reloc_inflight``
      - Block miss case 2 on ``S`` while its neighbor ``N`` has dirty lines, 16 near reads
@@ -193,7 +194,7 @@ are made in addition. Unless noted, they run on the default build.
    * - ``wbb_read``
      - Dirty lines evicted by a super-block miss and read again while the far B of their
        write-back is held for 1,500 cycles. The reads must return the written data, and
-       each one must be decided while its write-back is still open. The far model fails
+       every read of line 5 must be decided while its write-back is still open. The far model fails
        the run if a read and a write of one line are outstanding together.
        ``FAR_FORWARDS`` is reported.
      - Passes
@@ -213,6 +214,9 @@ are made in addition. Unless noted, they run on the default build.
        least 10. The counts are printed. Runs on the default build and on 64 sets with 16
        tags.
      - Passes
+
+Error tests
+-----------
 
 The error tests inject memory errors and check the error rules of Porgy-LLC Slice
 Interface, section Errors, together with the counters, ``ERR_ADDR``, ``ERR_INFO`` and the
