@@ -439,7 +439,7 @@ class tb_s6_test extends tb_corner_test;
       // Far memory holds the written data of line 6 after the repair
       expected = full;
       if (k == 1) for (int b = 0; b < 64; b++) if (strb[b]) expected[8*b+:8] = partial[8*b+:8];
-      check(env.far_mem.read_errors == longint'(k + 1), "far read error not given");
+      check(env.far_mem.read_errors == longint'(k) + 1, "far read error not given");
       check(ksb.repairs == k + 1, $sformatf(
             "%0d repair steps traced, expected %0d", ksb.repairs, k + 1));
       check(env.far_mem.mem.exists(line_addr(tag, set, 6)) && env.far_mem.mem[line_addr(tag, set, 6
