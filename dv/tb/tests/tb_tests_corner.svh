@@ -487,10 +487,8 @@ class tb_s5_test extends tb_s6_test;
   // Every MSHR holds a failing read, and a 17th miss waits for one
   task body();
     int first;
-    int order;
     int set;
     int failed_reads[$];
-    int late;
     phase("16 read misses with failing far reads and a 17th miss");
     env.set_default_fp(64'h0);
     env.far_mem.read_latency = 300;
@@ -498,9 +496,8 @@ class tb_s5_test extends tb_s6_test;
     for (int i = 0; i < 16; i++) ksb.fail_far_read(env.addr_of(271, first + i, 1));
     for (int i = 0; i < 16; i++) begin
       failed_reads.push_back(env.sb.entries.size());
-      void'(env.read(env.addr_of(271, first + i, 1), i, env.fresh_hint()));
+      send_read(271, first + i, 1, i);
     end
-    late = env.sb.entries.size();
     void'(env.read(env.addr_of(272, first + 16, 0), 16, env.fresh_hint()));
     for (int i = 0; i < 16; i++) begin
       void'(env.read(env.addr_of(271, first + i, 1), 17 + i, env.fresh_hint()));
