@@ -4,7 +4,9 @@ module tb;
   import plc_pkg::*;
 
   localparam int unsigned RANDOM_OPERATIONS = 20000;
+  localparam int unsigned DENSE_OPERATIONS = 20000;
   localparam int unsigned INIT_LIMIT = 520;
+  localparam int unsigned RESULT_LATENCY = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -43,61 +45,74 @@ module tb;
     int rank;
   } model_way_t;
 
-  model_way_t table_model[PRED_SETS][PRED_WAYS];
+  typedef model_way_t model_table_t[PRED_SETS][PRED_WAYS];
+
+  // Every accepted update applied in order, and only those written by the DUT so far
+  model_table_t table_model;
+  model_table_t written_model;
+  pred_update_t unwritten[$];
   pred_result_t expected[$];
+  longint take_cycle[$];
+  longint cycle = 0;
   int passed = 0;
   int failed = 0;
   int lookups = 0;
   int hits = 0;
+  int refused_run = 0;
+  int worst_refused = 0;
   bit update_taken = 1'b0;
   bit lookup_taken = 1'b0;
 
-  function automatic void model_reset();
+  // Lookups whose answer depends on unwritten updates
+  int bypass_lookups = 0;
+  int bypass_hits = 0;
+  int bypass_evictions = 0;
+  int bypass_refreshes = 0;
+
+  function automatic void model_reset(ref model_table_t table_ref);
     for (int s = 0; s < PRED_SETS; s++) begin
       for (int w = 0; w < PRED_WAYS; w++) begin
-        table_model[s][w].valid = 1'b0;
-        table_model[s][w].ptag = '0;
-        table_model[s][w].footprint = '0;
-        table_model[s][w].rank = w;
+        table_ref[s][w].valid = 1'b0;
+        table_ref[s][w].ptag = '0;
+        table_ref[s][w].footprint = '0;
+        table_ref[s][w].rank = w;
       end
     end
   endfunction
 
-  function automatic void model_update(pred_update_t item);
+  function automatic void model_update(ref model_table_t table_ref, input pred_update_t item);
     int set;
     int target;
     set = int'(pred_index(item.key));
     target = -1;
     for (int w = 0; w < PRED_WAYS; w++) begin
-      if (target < 0 && table_model[set][w].valid && table_model[set][w].ptag == pred_ptag(
-              item.key
-          ))
+      if (target < 0 && table_ref[set][w].valid && table_ref[set][w].ptag == pred_ptag(item.key))
         target = w;
     end
     for (int w = 0; w < PRED_WAYS; w++) begin
-      if (target < 0 && !table_model[set][w].valid) target = w;
+      if (target < 0 && !table_ref[set][w].valid) target = w;
     end
     for (int w = 0; w < PRED_WAYS; w++) begin
-      if (target < 0 && table_model[set][w].rank == PRED_WAYS - 1) target = w;
+      if (target < 0 && table_ref[set][w].rank == PRED_WAYS - 1) target = w;
     end
     for (int w = 0; w < PRED_WAYS; w++) begin
-      if (table_model[set][w].rank < table_model[set][target].rank) table_model[set][w].rank++;
+      if (table_ref[set][w].rank < table_ref[set][target].rank) table_ref[set][w].rank++;
     end
-    table_model[set][target].rank = 0;
-    table_model[set][target].valid = 1'b1;
-    table_model[set][target].ptag = pred_ptag(item.key);
-    table_model[set][target].footprint = item.used;
+    table_ref[set][target].rank = 0;
+    table_ref[set][target].valid = 1'b1;
+    table_ref[set][target].ptag = pred_ptag(item.key);
+    table_ref[set][target].footprint = item.used;
   endfunction
 
-  function automatic pred_result_t model_lookup(pred_key_t key);
+  function automatic pred_result_t model_lookup(ref model_table_t table_ref, input pred_key_t key);
     pred_result_t answer;
     int set;
     answer = '0;
     set = int'(pred_index(key));
     for (int w = 0; w < PRED_WAYS; w++) begin
-      if (table_model[set][w].valid && table_model[set][w].ptag == pred_ptag(key)) begin
+      if (table_ref[set][w].valid && table_ref[set][w].ptag == pred_ptag(key)) begin
         answer.hit = 1'b1;
-        answer.footprint = table_model[set][w].footprint;
+        answer.footprint = table_ref[set][w].footprint;
       end
     end
     return answer;
@@ -112,20 +127,62 @@ module tb;
     return {tag_bits, low};
   endfunction
 
-  // Apply handshakes to the model in acceptance order; same-cycle updates come first
+  // Classify a lookup by what the unwritten updates change
+  function automatic void count_bypass(pred_key_t key, pred_result_t want);
+    pred_result_t stale;
+    bit touched;
+    stale   = model_lookup(written_model, key);
+    touched = 1'b0;
+    foreach (unwritten[i]) begin
+      if (pred_index(unwritten[i].key) == pred_index(key)) touched = 1'b1;
+    end
+    if (touched) bypass_lookups++;
+    if (want.hit && !stale.hit) bypass_hits++;
+    if (!want.hit && stale.hit) bypass_evictions++;
+    if (want.hit && stale.hit && want.footprint != stale.footprint) bypass_refreshes++;
+  endfunction
+
+  // Apply handshakes to the models in acceptance order; same-cycle updates come first. The
+  // written model follows the DUT's own table writes, and is used only to classify lookups.
   always @(posedge clk) begin
     update_taken <= update_valid && update_ready;
     lookup_taken <= lookup_valid && lookup_ready;
     if (rst_n) begin
-      if (update_valid && update_ready) model_update(update);
-      if (lookup_valid && lookup_ready) expected.push_back(model_lookup(lookup_key));
+      cycle++;
+      if (dut.pop) begin
+        if (unwritten.size() == 0) begin
+          failed++;
+          $display("FAIL table write without a queued update");
+        end else begin
+          model_update(written_model, unwritten.pop_front());
+        end
+      end
+      if (update_valid && update_ready) begin
+        model_update(table_model, update);
+        unwritten.push_back(update);
+      end
+      if (lookup_valid && !lookup_ready) begin
+        refused_run++;
+        if (refused_run > worst_refused) worst_refused = refused_run;
+      end else begin
+        refused_run = 0;
+      end
+      if (lookup_valid && lookup_ready) begin
+        pred_result_t want;
+        want = model_lookup(table_model, lookup_key);
+        count_bypass(lookup_key, want);
+        expected.push_back(want);
+        take_cycle.push_back(cycle);
+      end
       if (result_valid) begin
         pred_result_t want;
+        longint taken;
         if (expected.size() == 0) begin
           failed++;
           $display("FAIL result without a lookup");
         end else begin
-          want = expected.pop_front();
+          want  = expected.pop_front();
+          taken = take_cycle.pop_front();
           lookups++;
           if (want.hit) hits++;
           if (result.hit == want.hit && (!want.hit || result.footprint == want.footprint)) begin
@@ -134,6 +191,11 @@ module tb;
             failed++;
             $display("FAIL lookup %0d: got hit %0b fp %h, expected hit %0b fp %h", lookups,
                      result.hit, result.footprint, want.hit, want.footprint);
+          end
+          if (cycle - taken != longint'(RESULT_LATENCY)) begin
+            failed++;
+            $display("FAIL lookup %0d answered %0d cycles after it was taken", lookups,
+                     cycle - taken);
           end
         end
       end
@@ -155,6 +217,18 @@ module tb;
     #1 lookup_valid = 1'b0;
   endtask
 
+  // Queue updates back to back, then look up at once while they are unwritten
+  task automatic send_burst(pred_update_t items[$], pred_key_t key);
+    foreach (items[i]) begin
+      update_valid = 1'b1;
+      update = items[i];
+      do @(posedge clk); while (!update_ready);
+      #1;
+    end
+    update_valid = 1'b0;
+    send_lookup(key);
+  endtask
+
   task automatic drain();
     int guard;
     guard = 0;
@@ -165,7 +239,7 @@ module tb;
     #1;
   endtask
 
-  // Check a result count against the expectation
+  // Check a condition and count it
   task automatic check(bit condition, string name);
     if (condition) begin
       passed++;
@@ -175,14 +249,45 @@ module tb;
     end
   endtask
 
+  // Random traffic over a few sets and keys; a rate of 100 keeps a valid every cycle
+  task automatic random_traffic(int operations, int update_rate, int lookup_rate, int sets,
+                                int ptags, string label);
+    for (int n = 0; n < operations; n++) begin
+      int set;
+      @(negedge clk);
+      if (!update_valid || update_taken) begin
+        update_valid = $urandom_range(99) < update_rate;
+        set = $urandom_range(sets - 1);
+        update.key = key_for(set * 97, $urandom_range(ptags - 1));
+        update.used = {$urandom(), $urandom()};
+      end
+      if (!lookup_valid || lookup_taken) begin
+        lookup_valid = $urandom_range(99) < lookup_rate;
+        set = $urandom_range(sets - 1);
+        lookup_key = key_for(set * 97, $urandom_range(ptags - 1));
+      end
+      @(posedge clk);
+      if (n % 5000 == 4999)
+        $display(
+            "predictor: %s, %0d operations, %0d passed, %0d failed", label, n + 1, passed, failed
+        );
+    end
+    @(negedge clk);
+    update_valid = 1'b0;
+    lookup_valid = 1'b0;
+    drain();
+  endtask
+
   initial begin
     int cycles;
+    pred_update_t items[$];
     update_valid = 1'b0;
     lookup_valid = 1'b0;
     update = '0;
     lookup_key = '0;
     void'($urandom(32'h5EED_0002));
-    model_reset();
+    model_reset(table_model);
+    model_reset(written_model);
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -220,34 +325,68 @@ module tb;
     send_update(key_for(33, 14), line_vec_t'(64'h0F));
     for (int p = 10; p < 15; p++) send_lookup(key_for(33, p));
     drain();
-    check(model_lookup(key_for(33, 11)).hit == 1'b0, "model keeps the least recent way");
+    check(model_lookup(table_model, key_for(33, 11)).hit == 1'b0,
+          "model keeps the least recent way");
+
+    // Set 40 holds ptags 20 to 23, with 20 least recent
+    $display("predictor: unwritten updates evict, refresh and insert the looked-up key");
+    for (int p = 20; p < 24; p++) send_update(key_for(40, p), line_vec_t'(p));
+    drain();
+    items = '{'{key_for(40, 24), line_vec_t'(24)}};
+    send_burst(items, key_for(40, 20));
+    items = '{'{key_for(40, 21), line_vec_t'(64'h21)}, '{key_for(40, 25), line_vec_t'(25)}};
+    send_burst(items, key_for(40, 21));
+    drain();
+    check(expected.size() == 0, "directed lookups answered");
+
+    // Key refreshed, then pushed out by four newer keys, one of them repeated
+    items = '{
+        '{key_for(41, 1), line_vec_t'(1)},
+        '{key_for(41, 2), line_vec_t'(2)},
+        '{key_for(41, 3), line_vec_t'(3)},
+        '{key_for(41, 2), line_vec_t'(22)},
+        '{key_for(41, 4), line_vec_t'(4)}
+    };
+    send_burst(items, key_for(41, 1));
+    items = '{'{key_for(41, 5), line_vec_t'(5)}};
+    send_burst(items, key_for(41, 1));
+    send_lookup(key_for(41, 2));
+    drain();
+
+    // Row key at rank 1 survives three queued keys when one of them is already above it
+    items = '{'{key_for(42, 1), line_vec_t'(1)}, '{key_for(42, 2), line_vec_t'(2)}};
+    send_burst(items, key_for(42, 1));
+    drain();
+    items = '{
+        '{key_for(42, 2), line_vec_t'(12)},
+        '{key_for(42, 3), line_vec_t'(3)},
+        '{key_for(42, 4), line_vec_t'(4)}
+    };
+    send_burst(items, key_for(42, 1));
+    items = '{'{key_for(42, 5), line_vec_t'(5)}};
+    send_burst(items, key_for(42, 1));
+    drain();
 
     $display("predictor: %0d random operations", RANDOM_OPERATIONS);
-    for (int n = 0; n < RANDOM_OPERATIONS; n++) begin
-      int set;
-      @(negedge clk);
-      if (!update_valid || update_taken) begin
-        update_valid = $urandom_range(2) == 0;
-        set = $urandom_range(3);
-        update.key = key_for(set * 97, $urandom_range(7));
-        update.used = {$urandom(), $urandom()};
-      end
-      if (!lookup_valid || lookup_taken) begin
-        lookup_valid = $urandom_range(3) == 0;
-        set = $urandom_range(3);
-        lookup_key = key_for(set * 97, $urandom_range(7));
-      end
-      @(posedge clk);
-      if (n % 5000 == 4999)
-        $display("predictor: %0d operations, %0d passed, %0d failed", n + 1, passed, failed);
-    end
-    @(negedge clk);
-    update_valid = 1'b0;
-    lookup_valid = 1'b0;
-    drain();
+    random_traffic(RANDOM_OPERATIONS, 33, 25, 4, 8, "mixed");
+
+    $display("predictor: %0d operations with updates and lookups back to back", DENSE_OPERATIONS);
+    random_traffic(DENSE_OPERATIONS, 100, 50, 2, 6, "back to back");
+    random_traffic(DENSE_OPERATIONS, 90, 40, 1, 7, "one set");
+
+    // Lookups every cycle keep the port, so they also see a full queue of unwritten updates
+    random_traffic(DENSE_OPERATIONS / 10, 100, 100, 1, 6, "lookup every cycle");
+
     check(expected.size() == 0, "every lookup answered");
     check(hits > 100 && hits < lookups - 100, $sformatf("%0d hits over %0d lookups", hits, lookups
           ));
+    check(worst_refused <= 1, $sformatf("a lookup was refused %0d cycles in a row", worst_refused));
+    $display("predictor: %0d lookups behind unwritten updates of their set", bypass_lookups);
+    $display("predictor: unwritten updates gave %0d hits, %0d evictions, %0d new footprints",
+             bypass_hits, bypass_evictions, bypass_refreshes);
+    check(bypass_hits > 100, "lookups hit on an unwritten update");
+    check(bypass_evictions > 100, "lookups missed on an unwritten eviction");
+    check(bypass_refreshes > 100, "lookups took an unwritten footprint");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "predictor unit test failed");
