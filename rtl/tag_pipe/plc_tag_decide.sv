@@ -17,7 +17,7 @@ module plc_tag_decide
     input  tag_set_t                    set_i,
     input  logic                        resident_i,
     input  logic          [  WAY_W-1:0] way_i,
-    input  logic                        updates_idle_i,
+    input  logic                        updates_drained_i,
     // predictor lookup
     output logic                        pred_lookup_valid_o,
     output pred_key_t                   pred_lookup_key_o,
@@ -117,8 +117,8 @@ module plc_tag_decide
     footprint_now = pred_result_i.hit ? pred_result_i.footprint : cfg_i.default_fp;
     footprint_now[req_q.line] = 1'b1;
 
-    pred_lookup_valid_o = updates_idle_i && ((state_q == IDLE && start_i &&
-                                              kind_now == 2'd0) || state_q == LOOKUP);
+    pred_lookup_valid_o = updates_drained_i && ((state_q == IDLE && start_i &&
+                                                 kind_now == 2'd0) || state_q == LOOKUP);
     pred_lookup_key_o = (state_q == IDLE) ? pred_key(req_i.hint, req_i.line) :
         pred_key(req_q.hint, req_q.line);
 

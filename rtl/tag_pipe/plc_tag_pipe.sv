@@ -270,7 +270,7 @@ module plc_tag_pipe
 
   // Structural decision unit
   logic upd_space;
-  logic upd_idle;
+  logic upd_drained;
   logic dec_finish;
   tag_set_t dec_set;
   logic dec_mshr_needed;
@@ -296,7 +296,7 @@ module plc_tag_pipe
       .set_i              (s3_set_q),
       .resident_i         (s3_resident_q),
       .way_i              (s3_way_q),
-      .updates_idle_i     (upd_idle),
+      .updates_drained_i  (upd_drained),
       .pred_lookup_valid_o(pred_lookup_valid_o),
       .pred_lookup_key_o  (pred_lookup_key_o),
       .pred_lookup_ready_i(pred_lookup_ready_i),
@@ -463,7 +463,7 @@ module plc_tag_pipe
       .push_valid_i  (upd_push_valid),
       .push_update_i (upd_push_update),
       .space_o       (upd_space),
-      .idle_o        (upd_idle),
+      .drained_o     (upd_drained),
       .update_valid_o(pred_update_valid_o),
       .update_o      (pred_update_o),
       .update_ready_i(pred_update_ready_i)
@@ -522,6 +522,6 @@ module plc_tag_pipe
   `PLC_ASSERT(a_no_accept_in_init, init_busy_q |-> !pipe_ready_o)
   `PLC_ASSERT(a_hand_together, mshr_valid_o && mshr_ready_i |-> dec_finish)
   `PLC_ASSERT(a_group_together, group_valid_o && group_ready_i |-> dec_finish)
-  `PLC_ASSERT(a_updates_ordered, pred_lookup_valid_o |-> upd_idle)
+  `PLC_ASSERT(a_updates_ordered, pred_lookup_valid_o |-> upd_drained)
 
 endmodule

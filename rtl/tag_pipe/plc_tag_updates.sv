@@ -11,7 +11,7 @@ module plc_tag_updates
     input  logic         [TAGS:0] push_valid_i,
     input  pred_update_t [TAGS:0] push_update_i,
     output logic                  space_o,
-    output logic                  idle_o,
+    output logic                  drained_o,
     output logic                  update_valid_o,
     output pred_update_t          update_o,
     input  logic                  update_ready_i
@@ -46,7 +46,8 @@ module plc_tag_updates
   assign pop            = update_valid_o && update_ready_i && head_left == '0;
   assign push           = push_i && push_valid_i != '0;
   assign space_o        = count_q < 2'(RECORDS);
-  assign idle_o         = count_q == '0;
+  // Nothing older is left once the last update is handed, so a lookup can go out with it
+  assign drained_o      = count_q == '0 || (count_q == 2'd1 && pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
