@@ -76,7 +76,8 @@ Units
        block miss, with a fixed latency of 3 cycles and one selection per cycle.
    * - Footprint predictor
      - ``plc_predictor``
-     - The 512-set, four-way history table. Lookups and updates are served in order.
+     - The 512-set, four-way history table. A lookup sees every older update, whether it
+       is written or still queued.
    * - Miss engine
      - ``plc_miss_engine``
      - 16 MSHRs, each executing one structural operation (fill, grow, relocate or
@@ -260,6 +261,55 @@ It is then placed in the bank's two-entry write buffer, which forwards it to lat
 A read of a bank is refused while the buffer could not take its own write and those of
 the requests of that bank already between their read and their write (stages 2 and 3).
 Such a refusal costs one cycle and is rare on spread traffic.
+
+Footprint predictor
+===================
+
+The history table is a single-port SRAM of 512 rows, one per history set, each holding
+the four ways and their ranks. An update is a read of its row and, in the next cycle, the
+write of the merged row. Updates wait in an eight-entry queue and are written strictly in
+the order they arrive, at most one every two cycles. The tag pipeline hands them to the
+predictor one per cycle from its own queue of two batches (``plc_tag_updates``), each
+batch with the victims of a decision first and its early update last.
+
+A lookup reads its row in the cycle it is accepted, and its result is valid two cycles
+later. It is refused only in the write cycle of an update, so it waits at most one cycle,
+and it takes the port ahead of an update that is waiting to start. Updates are therefore
+written in the cycles without a lookup. The tag pipeline makes at most one lookup per
+decision, so updates lose at most one port cycle per decision.
+
+A super-block miss issues its lookup as soon as every older update has been handed to the
+predictor, which can be in the same cycle as the last of them. The lookup does not wait
+for those updates to be written. The queue entries accepted up to and including the
+lookup's cycle are marked as older, and the result is formed from the row and the marked
+entries of the same history set. It is the result the lookup would have had if every
+marked update had been written first.
+
+The rule relies on every update making its key the most recent in its set. The lowest
+invalid way or the way of rank 3 takes a new key, so a set behaves as a recency stack of
+distinct keys, and a key is present exactly when fewer than four other keys are more
+recent than it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Result
+   * - A marked entry has the looked-up key
+     - The youngest such entry gives the footprint. The lookup hits when fewer than four
+       distinct other keys appear in younger marked entries of the set.
+   * - The row holds the key at rank ``r``, and no marked entry has it
+     - The row gives the footprint. The lookup hits when ``r``, plus the number of
+       distinct keys of marked entries that are not in a row way of rank below ``r``,
+       is less than four.
+   * - Neither
+     - Miss.
+
+The comparisons are between registers and the row that was read. Each of the eight queue
+entries is compared with the lookup's index and with every other entry's partial tag,
+and with the partial tags of the four ways. No RAM is searched, and a lookup writes
+nothing, so later updates find the same ranks as if no lookup had been made.
 
 Budgets
 =======
