@@ -288,7 +288,9 @@ run.
    * - ``resp_sched``
      - Per-ID R and B order, the R output bypass, illegal bursts and one beat per cycle
    * - ``predictor``
-     - Reset walk, lookups and updates in order, and replacement of the least recent way
+     - Reset walk, lookups and updates in order, replacement of the least recent way,
+       lookups behind unwritten updates of their set (hit, eviction and new footprint, back to
+       back and with a full queue) and the two-cycle lookup latency
    * - ``victim_sel``
      - The worked example of Efficient Memory Architecture Design for Emerging
        Technologies, Figure 2.2, then random placements and block misses against a model
