@@ -40,6 +40,10 @@ module plc_front_end
 
     input logic init_done_i,
 
+    input  logic        repair_valid_i,
+    input  repair_req_t repair_i,
+    output logic        repair_ready_o,
+
     input  logic      csr_req_valid_i,
     input  pipe_req_t csr_req_i,
     output logic      csr_req_ready_o,
@@ -162,19 +166,23 @@ module plc_front_end
   logic                 read_waiting;
   logic                 write_waiting;
   logic                 prefer_read_q;
+  logic                 take_repair;
   logic                 take_csr;
   logic                 take_read;
   logic                 take_write;
 
-  assign upstream_slot = open_q && slot_free && !csr_req_valid_i;
+  // Repair steps go first, because a failed MSHR may be waiting for one to free its record
+  assign upstream_slot = open_q && slot_free && !csr_req_valid_i && !repair_valid_i;
   assign read_waiting = s_axi_arvalid_i && rbuf_available;
   assign write_waiting = s_axi_awvalid_i && s_axi_wvalid_i && !drain_q && wdb_available;
 
-  assign csr_req_ready_o = slot_free;
+  assign repair_ready_o = slot_free;
+  assign csr_req_ready_o = slot_free && !repair_valid_i;
   assign s_axi_arready_o = upstream_slot && rbuf_available && (!write_waiting || prefer_read_q);
   assign s_axi_awready_o = upstream_slot && write_waiting && (!read_waiting || !prefer_read_q);
   assign s_axi_wready_o = drain_q || s_axi_awready_o;
 
+  assign take_repair = repair_valid_i && repair_ready_o;
   assign take_csr = csr_req_valid_i && csr_req_ready_o;
   assign take_read = s_axi_arvalid_i && s_axi_arready_o;
   assign take_write = s_axi_awvalid_i && s_axi_awready_o;
@@ -195,11 +203,17 @@ module plc_front_end
   assign read_legal = legal_request(s_axi_arlen_i, s_axi_arsize_i, s_axi_araddr_i[OFFSET_W-1:0]);
   assign write_legal = legal_request(s_axi_awlen_i, s_axi_awsize_i, s_axi_awaddr_i[OFFSET_W-1:0]);
   assign write_full = &s_axi_wstrb_i;
-  assign in_valid = take_csr || take_read || take_write;
+  assign in_valid = take_repair || take_csr || take_read || take_write;
 
   always_comb begin
     in_req = csr_req_i;
-    if (take_read) begin
+    if (take_repair) begin
+      in_req = '0;
+      in_req.kind = REQ_REPAIR;
+      in_req.tag = repair_i.tag;
+      in_req.set = repair_i.set;
+      in_req.record = repair_i.record;
+    end else if (take_read) begin
       in_req = upstream_request(
         read_legal ? REQ_READ : REQ_ILLEGAL,
         s_axi_araddr_i[TAG_LSB+:TAG_W],
@@ -323,7 +337,7 @@ module plc_front_end
 
   // Checks
   `PLC_ASSERT(a_pipe_stable, pipe_valid_o && !pipe_ready_i |=> pipe_valid_o && $stable(pipe_req_o))
-  `PLC_ASSERT(a_one_entry, $onehot0({take_csr, take_read, take_write}))
+  `PLC_ASSERT(a_one_entry, $onehot0({take_repair, take_csr, take_read, take_write}))
   `PLC_ASSERT(a_skid_no_overflow, skid_valid_q |-> !in_valid)
   `PLC_ASSERT(a_write_together, take_write |-> s_axi_wvalid_i && s_axi_wready_o)
   `PLC_ASSERT(a_closed_until_init, !open_q |-> !s_axi_arready_o && !s_axi_awready_o && !drain_q)

@@ -4,7 +4,9 @@
 
 module plc_resp_sched
   import plc_pkg::*;
-(
+#(
+    parameter int unsigned FAIL_PORTS = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -44,7 +46,11 @@ module plc_resp_sched
 
     input logic                 wr_ack_valid_i,
     input logic [WDB_IDX_W-1:0] wr_ack_idx_i,
-    input logic                 wr_ack_err_i
+    input logic                 wr_ack_err_i,
+
+    // Requests to failed lines, answered SLVERR without a near access
+    input logic       [FAIL_PORTS-1:0] fail_valid_i,
+    input fail_resp_t [FAIL_PORTS-1:0] fail_i
 );
 
   localparam int unsigned R_SLOTS = 3;
@@ -58,23 +64,45 @@ module plc_resp_sched
     logic                  last;
   } r_beat_t;
 
-  // Read entry attributes
+  // Split failed answers into reads and writes
+  logic [RBUF_ENTRIES-1:0] rd_failed;
+  logic [ WDB_ENTRIES-1:0] wr_failed;
+
+  always_comb begin
+    rd_failed = '0;
+    wr_failed = '0;
+    for (int p = 0; p < FAIL_PORTS; p++) begin
+      if (fail_valid_i[p] && !fail_i[p].write) rd_failed[RBUF_IDX_W'(fail_i[p].index)] = 1'b1;
+      if (fail_valid_i[p] && fail_i[p].write) wr_failed[WDB_IDX_W'(fail_i[p].index)] = 1'b1;
+    end
+  end
+
+  // Read entry attributes. A failed read has no data, like an illegal one.
   logic [RBUF_ENTRIES-1:0]      rd_illegal_q;
   logic [RBUF_ENTRIES-1:0]      rd_error_q;
+  logic [RBUF_ENTRIES-1:0]      rd_void_q;
   logic [RBUF_ENTRIES-1:0][7:0] rd_len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_illegal_q <= '0;
       rd_error_q <= '0;
+      rd_void_q <= '0;
       rd_len_q <= '0;
     end else begin
       if (rd_alloc_valid_i) begin
         rd_illegal_q[rd_alloc_idx_i] <= rd_alloc_err_i;
         rd_error_q[rd_alloc_idx_i] <= rd_alloc_err_i;
+        rd_void_q[rd_alloc_idx_i] <= rd_alloc_err_i;
         rd_len_q[rd_alloc_idx_i] <= rd_alloc_len_i;
       end
       if (rbuf_wr_en_i) rd_error_q[rbuf_wr_idx_i] <= rbuf_wr_err_i;
+      for (int i = 0; i < RBUF_ENTRIES; i++) begin
+        if (rd_failed[i]) begin
+          rd_error_q[i] <= 1'b1;
+          rd_void_q[i]  <= 1'b1;
+        end
+      end
     end
   end
 
@@ -88,7 +116,7 @@ module plc_resp_sched
   logic [RBUF_ENTRIES-1:0][ID_W-1:0] rd_entry_id;
 
   always_comb begin
-    rd_set_ready = '0;
+    rd_set_ready = rd_failed;
     if (rbuf_wr_en_i) rd_set_ready[rbuf_wr_idx_i] = 1'b1;
   end
 
@@ -136,6 +164,7 @@ module plc_resp_sched
   logic                  burst_beat;
   logic                  pick;
   logic                  pick_illegal;
+  logic                  pick_void;
   logic [           7:0] pick_len;
 
   assign credit = 32'(r_occ_q) + 32'(inflight_q) < R_SLOTS;
@@ -144,6 +173,7 @@ module plc_resp_sched
   assign burst_beat = burst_q && credit;
   assign pick = !bypass && !burst_q && rd_pick_valid && credit;
   assign pick_illegal = rd_illegal_q[rd_pick_idx];
+  assign pick_void = rd_void_q[rd_pick_idx];
   assign pick_len = rd_len_q[rd_pick_idx];
 
   assign rd_issue = bypass || pick;
@@ -160,7 +190,7 @@ module plc_resp_sched
       .wr_en_i  (rbuf_wr_en_i),
       .wr_addr_i(rbuf_wr_idx_i),
       .wr_data_i(rbuf_wr_data_i),
-      .rd_en_i  (pick && !pick_illegal),
+      .rd_en_i  (pick && !pick_void),
       .rd_addr_i(rd_pick_idx),
       .rd_data_o(rbuf_rd_data)
   );
@@ -185,7 +215,7 @@ module plc_resp_sched
         inflight_id_q <= rd_entry_id[rd_pick_idx];
         inflight_resp_q <= rd_error_q[rd_pick_idx] ? RESP_SLVERR : RESP_OKAY;
         inflight_last_q <= !pick_illegal || pick_len == 8'd0;
-        inflight_ram_q <= !pick_illegal;
+        inflight_ram_q <= !pick_void;
         burst_q <= pick_illegal && pick_len != 8'd0;
         burst_left_q <= pick_len;
         burst_idx_q <= rd_pick_idx;
@@ -279,7 +309,7 @@ module plc_resp_sched
                              wr_drained_idx_i == wr_alloc_idx_i;
 
   always_comb begin
-    wr_set_ready = '0;
+    wr_set_ready = wr_failed;
     if (wr_ack_valid_i) wr_set_ready[wr_ack_idx_i] = 1'b1;
     if (wr_drained_i && !wr_ready_at_alloc) wr_set_ready[wr_drained_idx_i] = 1'b1;
   end
@@ -290,6 +320,9 @@ module plc_resp_sched
     end else begin
       if (wr_alloc_valid_i) wr_error_q[wr_alloc_idx_i] <= wr_alloc_err_i;
       if (wr_ack_valid_i && wr_ack_err_i) wr_error_q[wr_ack_idx_i] <= 1'b1;
+      for (int i = 0; i < WDB_ENTRIES; i++) begin
+        if (wr_failed[i]) wr_error_q[i] <= 1'b1;
+      end
     end
   end
 
@@ -363,6 +396,10 @@ module plc_resp_sched
   `PLC_ASSERT(a_r_sources, !(inflight_q && bypass))
   `PLC_ASSERT(a_rbuf_legal_only, rbuf_wr_en_i |-> !rd_illegal_q[rbuf_wr_idx_i])
   `PLC_ASSERT(a_ack_legal_only, wr_ack_valid_i |-> !wr_error_q[wr_ack_idx_i])
+  `PLC_ASSERT(
+      a_failed_apart,
+      !(rbuf_wr_en_i && rd_failed[rbuf_wr_idx_i]) && !(wr_ack_valid_i && wr_failed[wr_ack_idx_i]))
+  `PLC_ASSERT(a_failed_legal, (rd_failed & rd_illegal_q) == '0)
   `PLC_ASSERT(a_drain_illegal_only,
               wr_drained_i && !wr_ready_at_alloc |-> wr_error_q[wr_drained_idx_i])
   `PLC_ASSERT(a_rd_head_known, rd_pick_valid |-> rd_head[rd_pick_idx])

@@ -5,4 +5,5 @@ rtl/miss_engine/plc_mshr_setup.sv
 rtl/miss_engine/plc_mshr_far.sv
 rtl/miss_engine/plc_mshr_fill.sv
 rtl/miss_engine/plc_mshr_near.sv
+rtl/miss_engine/plc_mshr_fail.sv
 rtl/miss_engine/plc_miss_engine.sv

@@ -82,8 +82,10 @@ module plc_hazard_cam
   end
 
   always_comb begin
-    result_o.hit  = |hit_o;
+    result_o.hit = |hit_o;
     result_o.mshr = '0;
+    // The failure check of the line is added by the miss engine
+    result_o.failed = 1'b0;
     for (int m = 0; m < MSHRS; m++) begin
       if (youngest[m]) result_o.mshr |= MSHR_W'(m);
     end

@@ -5,25 +5,33 @@
 module plc_hold_queue
   import plc_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   hold_valid_i,
-    input  hold_req_t              hold_req_i,
-    output logic                   hold_ready_o,
-    input  logic      [ MSHRS-1:0] op_ready_i,
-    output logic                   insert_o,
-    output logic      [MSHR_W-1:0] insert_mshr_o,
-    output logic                   release_o,
-    output logic      [MSHR_W-1:0] release_mshr_o,
-    output logic                   near_valid_o,
-    output near_req_t              near_req_o,
-    input  logic                   near_ready_i
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    hold_valid_i,
+    input  hold_req_t               hold_req_i,
+    output logic                    hold_ready_o,
+    input  logic       [ MSHRS-1:0] op_ready_i,
+    output logic                    insert_o,
+    output logic       [MSHR_W-1:0] insert_mshr_o,
+    output logic                    release_o,
+    output logic       [MSHR_W-1:0] release_mshr_o,
+    output cam_query_t              check_o,
+    input  logic                    check_failed_i,
+    output logic                    full_release_o,
+    output logic                    near_valid_o,
+    output near_req_t               near_req_o,
+    input  logic                    near_ready_i,
+    output logic                    fail_valid_o,
+    output fail_resp_t              fail_o
 );
 
   logic [HOLD_ENTRIES-1:0] valid_q;
   logic [HOLD_ENTRIES-1:0][HOLD_ENTRIES-1:0] older_q;
   near_req_t [HOLD_ENTRIES-1:0] req_q;
   logic [HOLD_ENTRIES-1:0][MSHR_W-1:0] mshr_q;
+  cam_query_t [HOLD_ENTRIES-1:0] line_q;
+  logic [HOLD_ENTRIES-1:0] failed_q;
+  logic [HOLD_ENTRIES-1:0] full_q;
 
   // Insert into the lowest free entry
   logic [HOLD_IDX_W-1:0] free_idx;
@@ -39,16 +47,13 @@ module plc_hold_queue
   assign insert_o = hold_valid_i && hold_ready_o;
   assign insert_mshr_o = hold_req_i.mshr;
 
-  // The super-block and line travel with the request for visibility only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SB_ADDR_W+LINE_W-1:0] unused_address;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_address = {hold_req_i.sb, hold_req_i.line};
-
   always_ff @(posedge clk_i) begin
     if (insert_o) begin
-      req_q[free_idx]  <= hold_req_i.req;
-      mshr_q[free_idx] <= hold_req_i.mshr;
+      req_q[free_idx]    <= hold_req_i.req;
+      mshr_q[free_idx]   <= hold_req_i.mshr;
+      line_q[free_idx]   <= '{sb: hold_req_i.sb, line: hold_req_i.line};
+      failed_q[free_idx] <= hold_req_i.failed;
+      full_q[free_idx]   <= hold_req_i.full;
     end
   end
 
@@ -58,6 +63,11 @@ module plc_hold_queue
   logic [HOLD_IDX_W-1:0] pick_idx;
   logic out_valid_q;
   logic [MSHR_W-1:0] out_mshr_q;
+  cam_query_t out_line_q;
+  logic out_failed_q;
+  logic out_full_q;
+  logic out_error;
+  logic out_fire;
   logic load;
 
   always_comb begin
@@ -73,7 +83,11 @@ module plc_hold_queue
     end
   end
 
-  assign load = (|eligible) && (!out_valid_q || near_ready_i);
+  // A request to a failed line is answered SLVERR and never reaches the near port. A full
+  // write is never failed, since it replaces the line.
+  assign out_error = !out_full_q && (out_failed_q || check_failed_i);
+  assign out_fire = out_valid_q && (out_error || near_ready_i);
+  assign load = (|eligible) && (!out_valid_q || out_fire);
 
   // Update entries and ages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,26 +110,35 @@ module plc_hold_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (!out_valid_q || near_ready_i) begin
+    end else if (!out_valid_q || out_fire) begin
       out_valid_q <= |eligible;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      near_req_o <= req_q[pick_idx];
-      out_mshr_q <= mshr_q[pick_idx];
+      near_req_o   <= req_q[pick_idx];
+      out_mshr_q   <= mshr_q[pick_idx];
+      out_line_q   <= line_q[pick_idx];
+      out_failed_q <= failed_q[pick_idx];
+      out_full_q   <= full_q[pick_idx];
     end
   end
 
-  assign near_valid_o = out_valid_q;
-  assign release_o = out_valid_q && near_ready_i;
+  assign near_valid_o = out_valid_q && !out_error;
+  assign fail_valid_o = out_valid_q && out_error;
+  assign fail_o.write = near_req_o.write;
+  assign fail_o.index = near_req_o.index;
+  assign release_o = out_fire;
   assign release_mshr_o = out_mshr_q;
+  assign check_o = out_line_q;
+  assign full_release_o = out_fire && out_full_q;
 
   // Check handshakes and picks
   // A waiting request may be withdrawn when its MSHR retires, but never changed
   `PLC_ASSERT(a_hold_stable, hold_valid_i && !hold_ready_o ##1 hold_valid_i |-> $stable(hold_req_i))
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> near_valid_o && $stable(near_req_o))
+  `PLC_ASSERT(a_full_is_write, out_valid_q && out_full_q |-> near_req_o.write)
   `PLC_ASSERT(a_one_pick, $onehot0(pick))
   `PLC_ASSERT(a_pick_if_eligible, |eligible |-> |pick)
   `PLC_ASSERT(a_insert_free, insert_o |-> !valid_q[free_idx])

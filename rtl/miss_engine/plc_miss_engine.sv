@@ -18,6 +18,20 @@ module plc_miss_engine
     input  logic        [    MSHR_W-1:0] hold_insert_mshr_i,
     input  logic                         hold_release_i,
     input  logic        [    MSHR_W-1:0] hold_release_mshr_i,
+    input  cam_query_t                   hold_check_i,
+    output logic                         hold_check_failed_o,
+    input  logic                         hold_full_release_i,
+    input  cam_query_t                   s4_query_i,
+    output logic                         s4_failed_o,
+    input  logic                         full_valid_i,
+    input  cam_query_t                   full_i,
+    output logic                         repair_valid_o,
+    output repair_req_t                  repair_o,
+    input  logic                         repair_ready_i,
+    input  logic                         repair_done_i,
+    input  logic        [    MSHR_W-1:0] repair_done_idx_i,
+    input  logic        [    MSHR_W-1:0] repair_idx_i,
+    output line_vec_t                    repair_drop_o,
     output logic        [     MSHRS-1:0] op_ready_o,
     output logic                         chain_mshr_alloc_o,
     output logic        [    MSHR_W-1:0] chain_mshr_idx_o,
@@ -88,6 +102,7 @@ module plc_miss_engine
 
   // Look up pending lines
   logic [MSHRS-1:0] cam_hit;
+  cam_result_t cam_pending;
 
   plc_hazard_cam u_cam (
       .clk_i        (clk_i),
@@ -99,9 +114,50 @@ module plc_miss_engine
       .older_i      (older_q),
       .query_valid_i(cam_query_valid_i),
       .query_i      (cam_query_i),
-      .result_o     (cam_result_o),
+      .result_o     (cam_pending),
       .hit_o        (cam_hit)
   );
+
+  // Track failed far reads and their repair records
+  logic s3_failed;
+  logic [MSHRS-1:0] fail_block;
+
+  plc_mshr_fail u_fail (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (alloc),
+      .alloc_idx_i      (alloc_idx),
+      .live_i           (busy_q),
+      .older_i          (older_q),
+      .op_i             (op_q),
+      .fill_err_i       (far_fill_valid_i && far_fill_i.error),
+      .fill_mshr_i      (far_fill_i.mshr),
+      .fill_line_i      (far_fill_i.line),
+      .s3_query_i       (cam_query_i),
+      .s3_failed_o      (s3_failed),
+      .s4_query_i       (s4_query_i),
+      .s4_failed_o      (s4_failed_o),
+      .full_valid_i     (full_valid_i),
+      .full_i           (full_i),
+      .rel_mshr_i       (hold_release_mshr_i),
+      .rel_i            (hold_check_i),
+      .rel_failed_o     (hold_check_failed_o),
+      .rel_full_i       (hold_full_release_i),
+      .retire_i         (retire),
+      .block_o          (fail_block),
+      .repair_valid_o   (repair_valid_o),
+      .repair_o         (repair_o),
+      .repair_ready_i   (repair_ready_i),
+      .repair_done_i    (repair_done_i),
+      .repair_done_idx_i(repair_done_idx_i),
+      .repair_idx_i     (repair_idx_i),
+      .repair_drop_o    (repair_drop_o)
+  );
+
+  always_comb begin
+    cam_result_o = cam_pending;
+    cam_result_o.failed = s3_failed;
+  end
 
   // Count lines of a new operation
   logic setup_valid;
@@ -240,32 +296,45 @@ module plc_miss_engine
     end
   end
 
-  // Retire idle MSHRs. A lookup hit that has not reached the hold queue yet does not hold
+  // Finish idle MSHRs. A lookup hit that has not reached the hold queue yet does not hold
   // the MSHR back: the tag pipeline sends such a request as a hit once the MSHR is gone,
   // because waiting for it here can deadlock against a full hold queue.
+  logic [MSHRS-1:0] finish;
+  logic [MSHRS-1:0] chain_done;
+  logic [MSHRS-1:0] chained_q;
+
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
-      retire[m] = busy_q[m] && op_ready_q[m] && held_q[m] == '0 &&
+      finish[m] = busy_q[m] && op_ready_q[m] && held_q[m] == '0 &&
           !(hold_insert_i && hold_insert_mshr_i == MSHR_W'(m));
     end
   end
+
+  // Leave the set chain when finished, and free the MSHR once a failed one has its record.
+  // A failed MSHR may wait for the repair of an older failure on its index, and nothing in
+  // the chain waits for repairs.
+  assign chain_done = finish & ~chained_q;
+  assign retire = finish & ~fail_block;
 
   // A free MSHR reports op_ready so that a late insert on it drains at once
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
       op_ready_q <= '1;
+      chained_q <= '0;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         if (alloc && alloc_idx == MSHR_W'(m)) begin
           busy_q[m] <= 1'b1;
           op_ready_q[m] <= 1'b0;
+          chained_q[m] <= 1'b0;
         end else if (retire[m]) begin
           busy_q[m] <= 1'b0;
           op_ready_q[m] <= 1'b1;
-        end else if (busy_q[m]) begin
+        end else if (busy_q[m] && !chained_q[m]) begin
           op_ready_q[m] <= near_idle[m] && go[m] && !wb_wait[m];
         end
+        if (chain_done[m] && !(alloc && alloc_idx == MSHR_W'(m))) chained_q[m] <= 1'b1;
       end
     end
   end
@@ -277,7 +346,7 @@ module plc_miss_engine
   assign chain_mshr_alloc_o = alloc;
   assign chain_mshr_idx_o = alloc_idx;
   assign chain_set_o = mshr_alloc_i.set;
-  assign chain_mshr_done_o = retire;
+  assign chain_mshr_done_o = chain_done;
 
   assign far_forward_o = 1'b0;
 
@@ -291,6 +360,8 @@ module plc_miss_engine
   `PLC_ASSERT(a_go_only_live, (chain_mshr_go_i & ~busy_q) == '0)
   `PLC_ASSERT(a_hit_only_live, cam_query_valid_i |-> (cam_hit & ~busy_q) == '0)
   `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
+  `PLC_ASSERT(a_chained_ready, (chained_q & busy_q & ~op_ready_q) == '0)
+  `PLC_ASSERT(a_retire_chained, (retire & ~(chained_q | chain_done)) == '0)
   `PLC_ASSERT(a_move_rd_data, move_rd_en_i |-> !move_wr_en_i || move_wr_idx_i != move_rd_idx_i)
 
 endmodule

@@ -128,7 +128,8 @@ package plc_pkg;
     REQ_MARKER = 3'd2,
     REQ_MAINT  = 3'd3,
     REQ_DEBUG  = 3'd4,
-    REQ_ILLEGAL = 3'd5
+    REQ_ILLEGAL = 3'd5,
+    REQ_REPAIR = 3'd6
   } req_kind_e;
 
   typedef enum logic [1:0] {
@@ -153,6 +154,8 @@ package plc_pkg;
     logic maint_flush;
     logic maint_last;
     logic [WAY_W-1:0] dbg_way;
+    // Repair record of a failed fill
+    logic [MSHR_W-1:0] record;
   } pipe_req_t;
 
   // Near port operations
@@ -179,6 +182,8 @@ package plc_pkg;
     logic [MSHR_W-1:0] mshr;
     logic [SB_ADDR_W-1:0] sb;
     logic [LINE_W-1:0] line;
+    logic full;
+    logic failed;
   } hold_req_t;
 
   // Hazard CAM lookup
@@ -190,7 +195,21 @@ package plc_pkg;
   typedef struct packed {
     logic hit;
     logic [MSHR_W-1:0] mshr;
+    logic failed;
   } cam_result_t;
+
+  // Repair step of a failed far read, queued for the acceptance order
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [SET_W-1:0] set;
+    logic [MSHR_W-1:0] record;
+  } repair_req_t;
+
+  // Request answered SLVERR without a near access
+  typedef struct packed {
+    logic write;
+    logic [BUF_IDX_W-1:0] index;
+  } fail_resp_t;
 
   // Structural operation handed to the miss engine
   typedef enum logic [1:0] {

@@ -17,6 +17,7 @@ module plc_tag_decide
     input  tag_set_t                    set_i,
     input  logic                        resident_i,
     input  logic          [  WAY_W-1:0] way_i,
+    input  line_vec_t                   repair_drop_i,
     input  logic                        updates_idle_i,
     // predictor lookup
     output logic                        pred_lookup_valid_o,
@@ -69,7 +70,8 @@ module plc_tag_decide
   /* verilator lint_on UNUSEDSIGNAL */
   tag_set_t set_q;
   logic [WAY_W-1:0] way_q;
-  logic [1:0] kind_q;  // 0 super-block miss, 1 block miss, 2 maintenance
+  logic [1:0] kind_q;  // 0 super-block miss, 1 block miss, 2 maintenance, 3 repair
+  logic resident_q;
   size_vec_t size_q;
   logic [TAGS-1:0][TAGS-1:0] before_q;
   logic [TAGS-1:0] in_range_q;
@@ -106,6 +108,7 @@ module plc_tag_decide
       in_range_now[i] = set_i.way[i].valid && base >= maint_lo_i && base <= maint_hi_i;
     end
     if (req_i.kind == REQ_MAINT) kind_now = 2'd2;
+    else if (req_i.kind == REQ_REPAIR) kind_now = 2'd3;
     else if (resident_i) kind_now = 2'd1;
     else kind_now = 2'd0;
   end
@@ -147,7 +150,7 @@ module plc_tag_decide
     unique case (state_q)
       IDLE: begin
         if (start_i) begin
-          if (kind_now == 2'd2) state_d = BUILD;
+          if (kind_now[1]) state_d = BUILD;
           else if (kind_now == 2'd1) state_d = SELECT;
           else if (pred_lookup_valid_o && pred_lookup_ready_i) state_d = PREDICT;
           else state_d = LOOKUP;
@@ -174,6 +177,7 @@ module plc_tag_decide
       set_q      <= set_i;
       way_q      <= way_i;
       kind_q     <= kind_now;
+      resident_q <= resident_i;
       size_q     <= size_now;
       before_q   <= before_now;
       in_range_q <= in_range_now;
@@ -182,6 +186,14 @@ module plc_tag_decide
       footprint_q <= footprint_now;
       pred_hit_q  <= pred_result_i.hit;
     end
+  end
+
+  // Failed lines of a repair that no full write replaced are never written back
+  line_vec_t [TAGS-1:0] repair_mask;
+
+  always_comb begin
+    repair_mask = '0;
+    if (kind_q == 2'd3) repair_mask[way_q] = repair_drop_i;
   end
 
   // New layout
@@ -234,7 +246,8 @@ module plc_tag_decide
       2'd1: begin
         if (bm_result_i.bm_case == BM_EVICT) evict[bm_result_i.neighbor] = 1'b1;
       end
-      default: evict = in_range_q;
+      2'd2: evict = in_range_q;
+      default: evict[way_q] = resident_q;
     endcase
 
     // Compact ranks around the victims
@@ -247,7 +260,7 @@ module plc_tag_decide
       if (kind_q == 2'd0) rank = rank + 1'b1;
       if (kind_q == 2'd1 && set_q.rank[i] < set_q.rank[way_q]) rank = rank + 1'b1;
       set_new.rank[i] = RANK_W'(rank);
-      victim_dirty[i] = |dirty_of(set_q.way[i].state);
+      victim_dirty[i] = |(dirty_of(set_q.way[i].state) & ~repair_mask[i]);
       if (evict[i]) begin
         set_new.way[i]  = '0;
         set_new.rank[i] = '0;
@@ -269,7 +282,7 @@ module plc_tag_decide
         set_new.way[owner].state[j] = footprint_q[j] ? LS_FETCHED : LS_ABSENT;
       end
     end
-    if (kind_q != 2'd2) begin
+    if (!kind_q[1]) begin
       set_new.way[owner].state[req_q.line] = demand_state;
       set_new.rank[owner] = '0;
     end
@@ -281,7 +294,7 @@ module plc_tag_decide
     owner_present_new = present_of(set_new.way[owner].state);
     owner_used = count_of(used_of(set_new.way[owner].state));
     owner_level = level_for(owner_used, cfg_i.thresh);
-    if (kind_q != 2'd2 && owner_level > set_new.way[owner].level) begin
+    if (!kind_q[1] && owner_level > set_new.way[owner].level) begin
       set_new.way[owner].level = owner_level;
     end
 
@@ -347,12 +360,13 @@ module plc_tag_decide
       group_new.victim[i].tag = set_q.way[i].tag;
       group_new.victim[i].start = set_q.way[i].start;
       group_new.victim[i].present = present_of(set_q.way[i].state);
-      group_new.victim[i].dirty = dirty_of(set_q.way[i].state);
+      group_new.victim[i].dirty = dirty_of(set_q.way[i].state) & ~repair_mask[i];
     end
     unique case (kind_q)
       2'd0: group_new.mask = evict & victim_dirty;
       2'd1: group_new.mask = evict;
-      default: group_new.mask = req_q.maint_flush ? (evict & victim_dirty) : '0;
+      2'd2: group_new.mask = req_q.maint_flush ? (evict & victim_dirty) : '0;
+      default: group_new.mask = evict & victim_dirty;
     endcase
     group_needed_new = |group_new.mask;
 
@@ -364,6 +378,7 @@ module plc_tag_decide
     hold_new.req.index = (req_q.kind == REQ_WRITE) ? BUF_IDX_W'(req_q.wdb) : BUF_IDX_W'(req_q.rbuf);
     hold_new.sb = {req_q.tag, req_q.set};
     hold_new.line = req_q.line;
+    hold_new.full = req_q.kind == REQ_WRITE && req_q.full;
 
     // Trace and counters
     trace_new = '0;
@@ -371,9 +386,13 @@ module plc_tag_decide
     trace_new.evict_mask = listed;
     trace_new.evict_tag = listed_tag;
     trace_new.evict_start = listed_start;
-    if (kind_q != 2'd2) begin
+    if (!kind_q[1]) begin
       trace_new.tag   = req_q.tag;
       trace_new.start = owner_start;
+    end
+    if (kind_q == 2'd3) begin
+      trace_new.tag = req_q.tag;
+      if (resident_q) trace_new.start = set_q.way[way_q].start;
     end
     events_new = '0;
     events_new.lines_used = used_sum;
@@ -405,14 +424,19 @@ module plc_tag_decide
         endcase
         events_new.hole_delta = events_new.hole_delta - 1'b1;
       end
-      default: trace_new.kind = TRACE_MAINT;
+      2'd2: trace_new.kind = TRACE_MAINT;
+      default: begin
+        trace_new.kind = TRACE_REPAIR;
+        events_new.lines_used = '0;
+        events_new.lines_unused = '0;
+      end
     endcase
     events_new.lines_fetched = count_of(fetch);
 
     // Predictor updates, victims first
     batch_valid_new = '0;
     batch_new = '0;
-    if (kind_q != 2'd2) begin
+    if (!kind_q[1]) begin
       batch_valid_new[TAGS-1:0] = listed;
       batch_new[TAGS-1:0] = listed_update;
       if (kind_q == 2'd0) batch_valid_new[TAGS] = owner_level != '0;
@@ -425,11 +449,11 @@ module plc_tag_decide
   always_ff @(posedge clk_i) begin
     if (layout_en) begin
       set_out_q      <= set_new;
-      mshr_needed_q  <= kind_q != 2'd2;
+      mshr_needed_q  <= !kind_q[1];
       mshr_q         <= mshr_new;
       group_needed_q <= group_needed_new;
       group_q        <= group_new;
-      hold_needed_q  <= kind_q != 2'd2;
+      hold_needed_q  <= !kind_q[1];
       hold_q         <= hold_new;
       trace_q        <= trace_new;
       events_q       <= events_new;

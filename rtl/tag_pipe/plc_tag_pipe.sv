@@ -22,6 +22,17 @@ module plc_tag_pipe
     output logic                        hold_valid_o,
     output hold_req_t                   hold_req_o,
     input  logic                        hold_ready_i,
+    // requests to failed lines
+    output logic                        fail_valid_o,
+    output fail_resp_t                  fail_o,
+    output cam_query_t                  s4_query_o,
+    input  logic                        s4_failed_i,
+    output logic                        full_valid_o,
+    output cam_query_t                  full_o,
+    // repair steps
+    output logic                        repair_done_o,
+    output logic          [ MSHR_W-1:0] repair_done_idx_o,
+    input  line_vec_t                   repair_drop_i,
     // hazard CAM
     output logic                        cam_query_valid_o,
     output cam_query_t                  cam_query_o,
@@ -208,7 +219,7 @@ module plc_tag_pipe
     s2_state = s2_set.way[s2_way].state[s2_req_q.line];
     s2_access = s2_req_q.kind == REQ_READ || s2_req_q.kind == REQ_WRITE;
     s2_hit = s2_access && s2_resident && s2_state != LS_ABSENT;
-    s2_struct = (s2_access && !s2_hit) || s2_req_q.kind == REQ_MAINT;
+    s2_struct = (s2_access && !s2_hit) || s2_req_q.kind == REQ_MAINT || s2_req_q.kind == REQ_REPAIR;
 
     s2_set_new = s2_set;
     if (s2_hit) begin
@@ -296,6 +307,7 @@ module plc_tag_pipe
       .set_i              (s3_set_q),
       .resident_i         (s3_resident_q),
       .way_i              (s3_way_q),
+      .repair_drop_i      (repair_drop_i),
       .updates_idle_i     (upd_idle),
       .pred_lookup_valid_o(pred_lookup_valid_o),
       .pred_lookup_key_o  (pred_lookup_key_o),
@@ -393,19 +405,26 @@ module plc_tag_pipe
           end
         endcase
       end
-      if (s3_req_q.kind != REQ_MAINT) order_q <= order_q + 1'b1;
+      if (s3_req_q.kind != REQ_MAINT && s3_req_q.kind != REQ_REPAIR) order_q <= order_q + 1'b1;
     end
   end
 
   // S4 dispatch. A request whose MSHR retired while it waited for the hold queue finds its
-  // line in place, so it goes out as a hit.
+  // line in place, so it goes out as a hit. A request to a failed line is answered SLVERR at
+  // once unless it is held, and the hold queue then checks it again at release.
   logic s4_hold;
+  logic s4_error;
 
   assign s4_hold = s4_hold_q && mshr_busy_i[s4_req_q.mshr];
+  assign s4_error = !s4_req_q.full && (s4_req_q.failed || s4_failed_i);
+  assign s4_query_o = '{sb: s4_req_q.sb, line: s4_req_q.line};
 
   always_comb begin
-    near_valid_o = s4_valid_q && !s4_hold;
+    near_valid_o = s4_valid_q && !s4_hold && !s4_error;
     near_req_o   = s4_req_q.req;
+    fail_valid_o = s4_valid_q && !s4_hold && s4_error;
+    fail_o.write = s4_req_q.req.write;
+    fail_o.index = s4_req_q.req.index;
     hold_valid_o = s4_valid_q && s4_hold;
     hold_req_o   = s4_req_q;
     if (!s4_valid_q) begin
@@ -415,7 +434,7 @@ module plc_tag_pipe
     end
   end
 
-  assign s4_fire = s4_valid_q && (s4_hold ? hold_ready_i : near_ready_i);
+  assign s4_fire = s4_valid_q && (s4_hold ? hold_ready_i : (s4_error || near_ready_i));
   assign s4_free = !s4_valid_q || s4_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -428,13 +447,21 @@ module plc_tag_pipe
 
   always_ff @(posedge clk_i) begin
     if (s4_free && s3_fin && s3_hit_q) begin
-      s4_hold_q     <= cam_result_i.hit;
-      s4_req_q.req  <= s3_near;
-      s4_req_q.mshr <= cam_result_i.mshr;
-      s4_req_q.sb   <= {s3_req_q.tag, s3_req_q.set};
-      s4_req_q.line <= s3_req_q.line;
+      s4_hold_q       <= cam_result_i.hit;
+      s4_req_q.req    <= s3_near;
+      s4_req_q.mshr   <= cam_result_i.mshr;
+      s4_req_q.sb     <= {s3_req_q.tag, s3_req_q.set};
+      s4_req_q.line   <= s3_req_q.line;
+      s4_req_q.full   <= s3_req_q.kind == REQ_WRITE && s3_req_q.full;
+      s4_req_q.failed <= cam_result_i.failed;
     end
   end
+
+  // Full writes end line failures, and repair steps free their records
+  assign full_valid_o = s3_fin && s3_req_q.kind == REQ_WRITE && s3_req_q.full;
+  assign full_o = '{sb: {s3_req_q.tag, s3_req_q.set}, line: s3_req_q.line};
+  assign repair_done_o = s3_fin && s3_req_q.kind == REQ_REPAIR;
+  assign repair_done_idx_o = s3_req_q.record;
 
   // Predictor updates
   logic upd_push;
@@ -512,6 +539,7 @@ module plc_tag_pipe
   assign maint_last_o  = maint_last_q;
 
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> $stable(near_req_o))
+  `PLC_ASSERT(a_near_kept, near_valid_o && !near_ready_i |=> near_valid_o)
   `PLC_ASSERT(a_s4_hold_stable, s4_valid_q && s4_hold && !hold_ready_i |=> s4_valid_q && $stable
                                 (hold_req_o))
   `PLC_ASSERT(a_s4_hold_withdrawn, s4_valid_q && s4_hold && !hold_ready_i ##1 !s4_hold |->

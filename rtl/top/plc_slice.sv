@@ -247,6 +247,26 @@ module plc_slice
   near_req_t held_req;
   logic held_ready;
 
+  // Failed far read wiring
+  logic repair_valid;
+  repair_req_t repair_req;
+  logic repair_ready;
+  // One pulse per repair step decided, for the REPAIRS counter
+  logic repair_done;
+  logic [MSHR_W-1:0] repair_done_idx;
+  line_vec_t repair_drop;
+  logic s4_fail_valid;
+  fail_resp_t s4_fail;
+  cam_query_t s4_query;
+  logic s4_failed;
+  logic full_valid;
+  cam_query_t full_line;
+  cam_query_t hold_check;
+  logic hold_check_failed;
+  logic hold_full_release;
+  logic held_fail_valid;
+  fail_resp_t held_fail;
+
   // Write-back wiring
   logic [GROUP_W-1:0] group_idx;
   logic chain_grp_alloc;
@@ -324,6 +344,9 @@ module plc_slice
       .s_axi_arvalid_i (s_axi_arvalid_i),
       .s_axi_arready_o (s_axi_arready_o),
       .init_done_i     (init_done),
+      .repair_valid_i  (repair_valid),
+      .repair_i        (repair_req),
+      .repair_ready_o  (repair_ready),
       .csr_req_valid_i (csr_req_valid),
       .csr_req_i       (csr_req),
       .csr_req_ready_o (csr_req_ready),
@@ -368,6 +391,15 @@ module plc_slice
       .hold_valid_o       (hold_valid),
       .hold_req_o         (hold_req),
       .hold_ready_i       (hold_ready),
+      .fail_valid_o       (s4_fail_valid),
+      .fail_o             (s4_fail),
+      .s4_query_o         (s4_query),
+      .s4_failed_i        (s4_failed),
+      .full_valid_o       (full_valid),
+      .full_o             (full_line),
+      .repair_done_o      (repair_done),
+      .repair_done_idx_o  (repair_done_idx),
+      .repair_drop_i      (repair_drop),
       .cam_query_valid_o  (cam_query_valid),
       .cam_query_o        (cam_query),
       .cam_result_i       (cam_result),
@@ -447,6 +479,20 @@ module plc_slice
       .hold_insert_mshr_i (hold_insert_mshr),
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
+      .hold_check_i       (hold_check),
+      .hold_check_failed_o(hold_check_failed),
+      .hold_full_release_i(hold_full_release),
+      .s4_query_i         (s4_query),
+      .s4_failed_o        (s4_failed),
+      .full_valid_i       (full_valid),
+      .full_i             (full_line),
+      .repair_valid_o     (repair_valid),
+      .repair_o           (repair_req),
+      .repair_ready_i     (repair_ready),
+      .repair_done_i      (repair_done),
+      .repair_done_idx_i  (repair_done_idx),
+      .repair_idx_i       (repair_done_idx),
+      .repair_drop_o      (repair_drop),
       .op_ready_o         (op_ready),
       .chain_mshr_alloc_o (chain_mshr_alloc),
       .chain_mshr_idx_o   (chain_mshr_idx),
@@ -490,9 +536,14 @@ module plc_slice
       .insert_mshr_o (hold_insert_mshr),
       .release_o     (hold_release),
       .release_mshr_o(hold_release_mshr),
+      .check_o       (hold_check),
+      .check_failed_i(hold_check_failed),
+      .full_release_o(hold_full_release),
       .near_valid_o  (held_valid),
       .near_req_o    (held_req),
-      .near_ready_i  (held_ready)
+      .near_ready_i  (held_ready),
+      .fail_valid_o  (held_fail_valid),
+      .fail_o        (held_fail)
   );
 
   // Take the set from the group when a decision hands one, since a maintenance step has no MSHR
@@ -712,7 +763,9 @@ module plc_slice
       .rbuf_wr_err_i   (rbuf_wr_err),
       .wr_ack_valid_i  (wr_ack_valid),
       .wr_ack_idx_i    (wr_ack_idx),
-      .wr_ack_err_i    (wr_ack_err)
+      .wr_ack_err_i    (wr_ack_err),
+      .fail_valid_i    ({held_fail_valid, s4_fail_valid}),
+      .fail_i          ({held_fail, s4_fail})
   );
 
   // Registers

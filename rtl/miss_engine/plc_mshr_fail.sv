@@ -1,0 +1,214 @@
+// Failed far reads and repair records
+
+`include "plc_assert.svh"
+
+module plc_mshr_fail
+  import plc_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                alloc_i,
+    input  logic        [MSHR_W-1:0]            alloc_idx_i,
+    input  logic        [ MSHRS-1:0]            live_i,
+    input  logic        [ MSHRS-1:0][MSHRS-1:0] older_i,
+    // Each unit reads only its own fields of the operation
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mshr_alloc_t [ MSHRS-1:0]            op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // far read errors
+    input  logic                                fill_err_i,
+    input  logic        [MSHR_W-1:0]            fill_mshr_i,
+    input  logic        [LINE_W-1:0]            fill_line_i,
+    // decision-time checks at stages 3 and 4
+    input  cam_query_t                          s3_query_i,
+    output logic                                s3_failed_o,
+    input  cam_query_t                          s4_query_i,
+    output logic                                s4_failed_o,
+    input  logic                                full_valid_i,
+    input  cam_query_t                          full_i,
+    // release-time check of a held request
+    input  logic        [MSHR_W-1:0]            rel_mshr_i,
+    input  cam_query_t                          rel_i,
+    output logic                                rel_failed_o,
+    input  logic                                rel_full_i,
+    // retirement into a record
+    input  logic        [ MSHRS-1:0]            retire_i,
+    output logic        [ MSHRS-1:0]            block_o,
+    // repair steps
+    output logic                                repair_valid_o,
+    output repair_req_t                         repair_o,
+    input  logic                                repair_ready_i,
+    input  logic                                repair_done_i,
+    input  logic        [MSHR_W-1:0]            repair_done_idx_i,
+    input  logic        [MSHR_W-1:0]            repair_idx_i,
+    output line_vec_t                           repair_drop_o
+);
+
+  // Failure state of live MSHRs. The fail vectors name the lines whose held requests are
+  // answered SLVERR at release, for the own super-block and a relocated neighbour. The dfail
+  // vector keeps the failed lines that no full write decided since the miss has replaced.
+  line_vec_t [MSHRS-1:0] fail_q;
+  line_vec_t [MSHRS-1:0] nb_fail_q;
+  line_vec_t [MSHRS-1:0] dfail_q;
+  line_vec_t [MSHRS-1:0] full_q;
+  logic [MSHRS-1:0] failed_q;
+
+  // One repair record per MSHR index
+  logic [MSHRS-1:0] rec_valid_q;
+  logic [MSHRS-1:0] rec_sent_q;
+  logic [MSHRS-1:0][SB_ADDR_W-1:0] rec_sb_q;
+  line_vec_t [MSHRS-1:0] rec_dfail_q;
+
+  // Super-blocks of the live operations
+  logic [MSHRS-1:0][SB_ADDR_W-1:0] own_sb;
+  logic [MSHRS-1:0][SB_ADDR_W-1:0] nb_sb;
+  logic [MSHRS-1:0] nb_valid;
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      own_sb[m]   = {op_i[m].tag, op_i[m].set};
+      nb_sb[m]    = {op_i[m].nb_tag, op_i[m].set};
+      nb_valid[m] = op_i[m].kind == OP_RELOCATE;
+    end
+  end
+
+  function automatic logic decided_failed(
+      input cam_query_t query, input logic [MSHRS-1:0] live,
+      input logic [MSHRS-1:0][SB_ADDR_W-1:0] sb, input line_vec_t [MSHRS-1:0] dfail,
+      input logic [MSHRS-1:0] rec_valid, input logic [MSHRS-1:0][SB_ADDR_W-1:0] rec_sb,
+      input line_vec_t [MSHRS-1:0] rec_dfail);
+    logic found;
+    found = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (live[m] && sb[m] == query.sb && dfail[m][query.line]) found = 1'b1;
+      if (rec_valid[m] && rec_sb[m] == query.sb && rec_dfail[m][query.line]) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // Check decided requests against every failure not yet repaired
+  assign s3_failed_o = decided_failed(
+      s3_query_i, live_i, own_sb, dfail_q, rec_valid_q, rec_sb_q, rec_dfail_q
+  );
+  assign s4_failed_o = decided_failed(
+      s4_query_i, live_i, own_sb, dfail_q, rec_valid_q, rec_sb_q, rec_dfail_q
+  );
+
+  // Check a released request against the MSHR that held it
+  always_comb begin
+    rel_failed_o = 1'b0;
+    if (own_sb[rel_mshr_i] == rel_i.sb) rel_failed_o = fail_q[rel_mshr_i][rel_i.line];
+    else if (nb_valid[rel_mshr_i] && nb_sb[rel_mshr_i] == rel_i.sb)
+      rel_failed_o = nb_fail_q[rel_mshr_i][rel_i.line];
+  end
+
+  assign block_o = failed_q & rec_valid_q;
+
+  // Offer the lowest record that has not entered the acceptance order
+  logic [ MSHRS-1:0] unsent;
+  logic [MSHR_W-1:0] send_idx;
+
+  assign unsent = rec_valid_q & ~rec_sent_q;
+
+  always_comb begin
+    send_idx = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (unsent[m]) send_idx = MSHR_W'(m);
+    end
+  end
+
+  assign repair_valid_o = |unsent;
+  assign repair_o.tag = rec_sb_q[send_idx][SB_ADDR_W-1:SET_W];
+  assign repair_o.set = rec_sb_q[send_idx][SET_W-1:0];
+  assign repair_o.record = send_idx;
+  assign repair_drop_o = rec_dfail_q[repair_idx_i];
+
+  // Update failure state
+  line_vec_t fill_bit;
+  line_vec_t full_bit;
+
+  assign fill_bit = line_vec_t'(1) << fill_line_i;
+  assign full_bit = line_vec_t'(1) << full_i.line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q <= '0;
+      nb_fail_q <= '0;
+      dfail_q <= '0;
+      full_q <= '0;
+      failed_q <= '0;
+      rec_valid_q <= '0;
+      rec_sent_q <= '0;
+      rec_sb_q <= '0;
+      rec_dfail_q <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        line_vec_t fail_d;
+        line_vec_t nb_fail_d;
+        line_vec_t dfail_d;
+        line_vec_t full_d;
+        logic hit_own;
+        logic hit_nb;
+        fail_d = fail_q[m];
+        nb_fail_d = nb_fail_q[m];
+        dfail_d = dfail_q[m];
+        full_d = full_q[m];
+
+        // Mark the failed line here and in younger operations that move it
+        if (fill_err_i && live_i[m] && (MSHR_W'(m) == fill_mshr_i || older_i[m][fill_mshr_i])) begin
+          if (own_sb[m] == own_sb[fill_mshr_i]) fail_d = fail_d | fill_bit;
+          if (nb_valid[m] && nb_sb[m] == own_sb[fill_mshr_i]) nb_fail_d = nb_fail_d | fill_bit;
+          if (MSHR_W'(m) == fill_mshr_i) dfail_d = dfail_d | (fill_bit & ~full_d);
+        end
+
+        // A decided full write ends the failure for later decisions and the repair
+        if (full_valid_i && live_i[m] && own_sb[m] == full_i.sb) begin
+          full_d  = full_d | full_bit;
+          dfail_d = dfail_d & ~full_bit;
+        end
+
+        // A released full write ends it for requests held after it
+        hit_own = own_sb[m] == rel_i.sb;
+        hit_nb  = nb_valid[m] && nb_sb[m] == rel_i.sb;
+        if (rel_full_i && live_i[m] && (MSHR_W'(m) == rel_mshr_i || older_i[m][rel_mshr_i])) begin
+          if (hit_own) fail_d[rel_i.line] = 1'b0;
+          if (hit_nb) nb_fail_d[rel_i.line] = 1'b0;
+        end
+
+        fail_q[m] <= fail_d;
+        nb_fail_q[m] <= nb_fail_d;
+        dfail_q[m] <= dfail_d;
+        full_q[m] <= full_d;
+        if (fill_err_i && MSHR_W'(m) == fill_mshr_i) failed_q[m] <= 1'b1;
+
+        // Records
+        if (full_valid_i && rec_valid_q[m] && rec_sb_q[m] == full_i.sb) begin
+          rec_dfail_q[m] <= rec_dfail_q[m] & ~full_bit;
+        end
+        if (retire_i[m] && failed_q[m]) begin
+          rec_valid_q[m] <= 1'b1;
+          rec_sent_q[m]  <= 1'b0;
+          rec_sb_q[m]    <= own_sb[m];
+          rec_dfail_q[m] <= dfail_d;
+        end
+
+        if (alloc_i && alloc_idx_i == MSHR_W'(m)) begin
+          fail_q[m] <= '0;
+          nb_fail_q[m] <= '0;
+          dfail_q[m] <= '0;
+          full_q[m] <= '0;
+          failed_q[m] <= 1'b0;
+        end
+      end
+      if (repair_valid_o && repair_ready_i) rec_sent_q[send_idx] <= 1'b1;
+      if (repair_done_i) rec_valid_q[repair_done_idx_i] <= 1'b0;
+    end
+  end
+
+  // Check records and errors
+  `PLC_ASSERT(a_fill_err_live, fill_err_i |-> live_i[fill_mshr_i])
+  `PLC_ASSERT(a_record_free, (retire_i & failed_q & rec_valid_q) == '0)
+  `PLC_ASSERT(a_done_sent,
+              repair_done_i |-> rec_valid_q[repair_done_idx_i] && rec_sent_q[repair_done_idx_i])
+
+endmodule
