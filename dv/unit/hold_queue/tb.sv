@@ -18,8 +18,24 @@ module tb;
   logic near_valid;
   near_req_t near_req;
   logic near_ready;
+  cam_query_t check_line;
+  logic check_failed;
+  logic full_release;
+  logic fail_valid;
+  fail_resp_t fail_resp;
+
+  // Per-request attributes by sequence number
+  localparam int unsigned SEQS = 1 << (SET_W + SLOT_W);
+  bit failed_of[SEQS];
+  bit full_of[SEQS];
+  bit late_of[SEQS];
+  bit [LINE_W-1:0] line_of[SEQS];
 
   always #5 clk = ~clk;
+
+  function automatic int unsigned seq_of(near_req_t req);
+    return 32'({req.set, req.slot});
+  endfunction
 
   plc_hold_queue dut (
       .clk_i         (clk),
@@ -32,10 +48,18 @@ module tb;
       .insert_mshr_o (insert_mshr),
       .release_o     (release_pulse),
       .release_mshr_o(release_mshr),
+      .check_o       (check_line),
+      .check_failed_i(check_failed),
+      .full_release_o(full_release),
       .near_valid_o  (near_valid),
       .near_req_o    (near_req),
-      .near_ready_i  (near_ready)
+      .near_ready_i  (near_ready),
+      .fail_valid_o  (fail_valid),
+      .fail_o        (fail_resp)
   );
+
+  // A failure that the miss engine reports only at release
+  assign check_failed = late_of[seq_of(near_req)];
 
   // A request is named by a sequence number carried in its set and slot fields
   typedef struct {
@@ -55,9 +79,6 @@ module tb;
   int unsigned inserted = 0;
   int unsigned full_cycles = 0;
 
-  function automatic int unsigned seq_of(near_req_t req);
-    return 32'({req.set, req.slot});
-  endfunction
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -79,7 +100,18 @@ module tb;
     hold_req.req.index = BUF_IDX_W'($urandom);
     hold_req.sb = SB_ADDR_W'($urandom);
     hold_req.line = LINE_W'($urandom);
+    hold_req.failed = $urandom_range(99) < 10;
+    hold_req.full = hold_req.req.write && $urandom_range(99) < 20;
+    failed_of[seq] = hold_req.failed;
+    full_of[seq] = hold_req.full;
+    late_of[seq] = $urandom_range(99) < 10;
+    line_of[seq] = hold_req.line;
   endtask
+
+  // A request to a failed line leaves by the SLVERR port, except a full write
+  function automatic bit error_of(int unsigned seq);
+    return !full_of[seq] && (failed_of[seq] || late_of[seq]);
+  endfunction
 
   initial begin
     bit prev_valid;
@@ -107,7 +139,7 @@ module tb;
       send_pct = ((cycle / 2000) % 2 == 0) ? 50 : 90;
 
       // A new output must be the oldest entry that was eligible when it was picked
-      if (near_valid && (!prev_valid || prev_accept)) begin
+      if ((near_valid || fail_valid) && (!prev_valid || prev_accept)) begin
         int found;
         int oldest;
         found  = -1;
@@ -159,9 +191,26 @@ module tb;
         inserted++;
       end
 
+      // Route failed lines to the SLVERR port
+      if (near_valid || fail_valid) begin
+        int unsigned seq;
+        seq = seq_of(near_req);
+        check(near_valid != fail_valid, "request offered on both ports");
+        check(fail_valid == error_of(seq), $sformatf(
+              "request %0d on the %s port", seq, fail_valid ? "SLVERR" : "near"));
+        check(
+            !fail_valid || (fail_resp.write == near_req.write && fail_resp.index == near_req.index),
+            $sformatf("SLVERR answer of request %0d names the wrong buffer entry", seq));
+        check(check_line.line == line_of[seq], $sformatf(
+              "request %0d checked on the wrong line", seq));
+      end
+      check(full_release == (release_pulse && full_of[seq_of(near_req)]),
+            "full_release_o does not match the released full write");
+
       // Release bookkeeping and per-MSHR order
-      check(release_pulse == (near_valid && near_ready), "release_o does not match the handshake");
-      if (near_valid && near_ready) begin
+      check(release_pulse == (fail_valid || (near_valid && near_ready)),
+            "release_o does not match the handshake");
+      if (fail_valid || (near_valid && near_ready)) begin
         int unsigned m;
         m = 32'(release_mshr);
         check(fifo[m].size() != 0, $sformatf("release on MSHR %0d with nothing held", m));
@@ -174,8 +223,8 @@ module tb;
         check(op_ready[m], $sformatf("release on MSHR %0d without op_ready", m));
         released++;
       end
-      prev_valid = near_valid;
-      prev_accept = near_valid && near_ready;
+      prev_valid = near_valid || fail_valid;
+      prev_accept = fail_valid || (near_valid && near_ready);
 
       taken = hold_valid && hold_ready;
       @(posedge clk);
@@ -195,7 +244,7 @@ module tb;
     near_ready = 1'b1;
     repeat (200) begin
       #1;
-      if (near_valid && near_ready) begin
+      if (fail_valid || (near_valid && near_ready)) begin
         int unsigned m;
         m = 32'(release_mshr);
         if (fifo[m].size() != 0) begin

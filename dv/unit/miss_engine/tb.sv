@@ -54,6 +54,16 @@ module tb;
   logic [DATA_W-1:0] move_rd_data;
   logic [MSHRS-1:0] busy;
   logic far_forward;
+  cam_query_t hold_check;
+  logic hold_check_failed;
+  cam_query_t s4_query;
+  logic s4_failed;
+  logic repair_valid;
+  repair_req_t repair_req;
+  logic repair_ready;
+  logic repair_done;
+  logic [MSHR_W-1:0] repair_done_idx;
+  line_vec_t repair_drop;
 
   always #5 clk = ~clk;
 
@@ -71,6 +81,20 @@ module tb;
       .hold_insert_mshr_i (hold_insert_mshr),
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
+      .hold_check_i       (hold_check),
+      .hold_check_failed_o(hold_check_failed),
+      .hold_full_release_i(1'b0),
+      .s4_query_i         (s4_query),
+      .s4_failed_o        (s4_failed),
+      .full_valid_i       (1'b0),
+      .full_i             ('0),
+      .repair_valid_o     (repair_valid),
+      .repair_o           (repair_req),
+      .repair_ready_i     (repair_ready),
+      .repair_done_i      (repair_done),
+      .repair_done_idx_i  (repair_done_idx),
+      .repair_idx_i       (repair_done_idx),
+      .repair_drop_o      (repair_drop),
       .op_ready_o         (op_ready),
       .chain_mshr_alloc_o (chain_alloc),
       .chain_mshr_idx_o   (chain_idx),
@@ -167,6 +191,21 @@ module tb;
   int unsigned wb_waits = 0;
   int unsigned min_free = FRB_ENTRIES;
   logic [SB_ADDR_W-1:0] last_far_sb;
+
+  // Failed fills, MSHRs kept for a record, and repair records
+  line_vec_t failed_lines[MSHRS];
+  bit kept[MSHRS];
+  bit rec_valid[MSHRS];
+  bit rec_sent[MSHRS];
+  logic [SB_ADDR_W-1:0] rec_sb[MSHRS];
+  line_vec_t rec_lines[MSHRS];
+  int unsigned repair_queue[$];
+  longint unsigned repair_due[$];
+  int unsigned fill_errors = 0;
+  int unsigned records = 0;
+  int unsigned repairs = 0;
+  int unsigned kept_cycles = 0;
+  int unsigned failed_hits = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -356,6 +395,12 @@ module tb;
     hold_pend_mshr = '0;
     hold_release = 1'b0;
     hold_release_mshr = '0;
+    repair_ready = 1'b0;
+    repair_done = 1'b0;
+    repair_done_idx = '0;
+    hold_check = '0;
+    s4_query = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) failed_lines[m] = '0;
     chain_go = '0;
     far_rd_ready = 1'b0;
     far_fill_valid = 1'b0;
@@ -466,8 +511,12 @@ module tb;
         hold_insert_mshr = mshr_alloc_idx;
       end else if ($urandom_range(99) < 8) begin
         int unsigned m;
+        int unsigned total;
         m = $urandom_range(MSHRS - 1);
-        if (live[m]) begin
+        // Stay within the hold queue, as the tag pipeline does
+        total = 0;
+        for (int unsigned k = 0; k < MSHRS; k++) if (live[k]) total += mm[k].held;
+        if (live[m] && total < HOLD_ENTRIES - 4) begin
           hold_insert = 1'b1;
           hold_insert_mshr = MSHR_W'(m);
         end
@@ -513,6 +562,7 @@ module tb;
           far_fill.frb = FRB_IDX_W'(f);
           far_fill.error = $urandom_range(99) < 3;
           fill_pending[f] = 1'b0;
+          if (far_fill.error) fill_errors++;
         end
       end
       for (int unsigned f = 0; f < FRB_ENTRIES; f++) begin
@@ -522,7 +572,20 @@ module tb;
           free_count++;
         end
       end
-      frb_free   = (FRB_IDX_W + 1)'(free_count);
+      frb_free = (FRB_IDX_W + 1)'(free_count);
+
+      // Repair steps: take them at random and decide them a few cycles later
+      repair_ready = $urandom_range(99) < 50;
+      repair_done = 1'b0;
+      repair_done_idx = '0;
+      if (repair_due.size() != 0 && repair_due[0] <= now) begin
+        repair_done = 1'b1;
+        repair_done_idx = MSHR_W'(repair_queue[0]);
+        void'(repair_queue.pop_front());
+        void'(repair_due.pop_front());
+      end
+      hold_check = '0;
+      s4_query   = '0;
 
       // Near side: ready, move data returns, move-buffer reads
       near_ready = $urandom_range(99) < 70;
@@ -546,23 +609,72 @@ module tb;
       end
       #1;
 
+      // A failed MSHR stays busy after it finished until its record is free
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (kept[m] && !busy[m]) begin
+          check(!rec_valid[m], $sformatf("MSHR %0d freed while its record was taken", m));
+          rec_valid[m] = 1'b1;
+          rec_sent[m] = 1'b0;
+          rec_sb[m] = sb_of(mm[m].op.tag, mm[m].op.set);
+          rec_lines[m] = failed_lines[m];
+          kept[m] = 1'b0;
+          records++;
+        end
+        if (kept[m]) kept_cycles++;
+      end
+
       // Busy MSHRs match the model
       for (int unsigned m = 0; m < MSHRS; m++) begin
-        check(busy[m] == live[m], $sformatf("MSHR %0d busy %0d, expected %0d", m, busy[m], live[m]
+        check(busy[m] == (live[m] || kept[m]), $sformatf(
+              "MSHR %0d busy %0d, expected %0d", m, busy[m], live[m] || kept[m]));
+      end
+
+      // Offered and decided repairs name valid records
+      if (repair_valid) begin
+        int unsigned r;
+        r = 32'(repair_req.record);
+        check(rec_valid[r] && !rec_sent[r], $sformatf("repair offered for record %0d", r));
+        check({repair_req.tag, repair_req.set} == rec_sb[r], $sformatf(
+              "repair of record %0d names the wrong super-block", r));
+        if (repair_ready) begin
+          rec_sent[r] = 1'b1;
+          repair_queue.push_back(r);
+          // Slow phases keep records taken long enough for a failed MSHR to wait on one
+          repair_due.push_back(now + (((now / 4000) % 2 == 0) ? $urandom_range(30, 1
+                               ) : $urandom_range(1500, 200)));
+        end
+      end
+      if (repair_done) begin
+        check(repair_drop == rec_lines[repair_done_idx], $sformatf(
+              "record %0d drops lines %h, expected %h",
+              repair_done_idx,
+              repair_drop,
+              rec_lines[repair_done_idx]
               ));
       end
 
       // Check the CAM answer against the live operations
       if (cam_query_valid) begin
         int youngest;
+        bit line_failed;
         youngest = -1;
+        line_failed = 1'b0;
         for (int unsigned m = 0; m < MSHRS; m++) begin
-          if (live[m] && pending(
+          if ((live[m] || kept[m]) && pending(
                   mm[m], cam_query.sb, cam_query.line
               ) && (youngest < 0 || mm[m].seq > mm[youngest].seq)) begin
             youngest = m;
           end
+          if ((live[m] || kept[m]) && sb_of(
+                  mm[m].op.tag, mm[m].op.set
+              ) == cam_query.sb && failed_lines[m][cam_query.line])
+            line_failed = 1'b1;
+          if (rec_valid[m] && rec_sb[m] == cam_query.sb && rec_lines[m][cam_query.line])
+            line_failed = 1'b1;
         end
+        check(cam_result.failed == line_failed, $sformatf(
+              "CAM failed %0d, expected %0d", cam_result.failed, line_failed));
+        if (line_failed) failed_hits++;
         check(cam_result.hit == (youngest >= 0), $sformatf(
               "CAM hit %0d, expected %0d", cam_result.hit, youngest >= 0));
         if (youngest >= 0) begin
@@ -617,10 +729,18 @@ module tb;
                     ));
             end
             live[m] = 1'b0;
+            kept[m] = failed_lines[m] != '0;
             set_owner[x.op.set] = -1;
             retired++;
           end
         end
+      end
+
+      // Errors and repairs take effect at the clock edge
+      if (far_fill_valid && far_fill.error) failed_lines[far_fill.mshr][far_fill.line] = 1'b1;
+      if (repair_done) begin
+        rec_valid[repair_done_idx] = 1'b0;
+        repairs++;
       end
 
       // Hold bookkeeping
@@ -738,6 +858,7 @@ module tb;
         check(chain_alloc && chain_idx == mshr_alloc_idx && chain_set == mshr_alloc.set,
               "chain allocation does not match");
         add_mshr(mshr_alloc_idx, mshr_alloc);
+        failed_lines[mshr_alloc_idx] = '0;
         if (hold_insert && hold_insert_mshr == mshr_alloc_idx) mm[mshr_alloc_idx].held++;
       end
       check(far_forward == 1'b0, "far_forward without forwarding");
@@ -759,6 +880,13 @@ module tb;
       check(kind_count[k] > 50, $sformatf("too few operations of kind %0d", k));
     end
     check(cam_hits > 1000, "too few CAM hits");
+    check(records > 20 && repairs > 20 && kept_cycles > 0 && failed_hits > 20, $sformatf(
+          "too little error traffic: %0d records, %0d repairs, %0d kept cycles, %0d failed hits",
+          records,
+          repairs,
+          kept_cycles,
+          failed_hits
+          ));
     check(wb_waits > 20, "too few MSHRs waited on a write-back group");
     check(min_free + 2 * SB_LINES < FRB_ENTRIES,
           "the FRB never came within two super-blocks of full");
@@ -768,6 +896,8 @@ module tb;
              far_reads, near_ops, cam_hits);
     $display("miss_engine: %0d MSHRs waited on a group, fewest free FRB entries %0d", wb_waits,
              min_free);
+    $display("miss_engine: %0d fill errors, %0d records, %0d repairs, %0d failed CAM answers",
+             fill_errors, records, repairs, failed_hits);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "miss_engine failed");
     $finish;
