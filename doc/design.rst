@@ -81,7 +81,8 @@ Units
      - ``plc_miss_engine``
      - 16 MSHRs, each executing one structural operation (fill, grow, relocate or
        evict neighbor), and the hazard CAM with two entries per MSHR. Issues far reads,
-       hands moves and fills to the near scheduler and raises ``op_ready``.
+       hands moves and fills to the near scheduler and raises ``op_ready``. Tracks failed
+       far reads and keeps one repair record per MSHR.
    * - Hold queue
      - ``plc_hold_queue``
      - 32 requests waiting for their line. Releases one per cycle, oldest first, among
@@ -174,6 +175,53 @@ Far reads are not forwarded from the write-back buffer. A far read of a line wit
 write-back waits for that write-back to finish, and ``FAR_FORWARDS`` stays at zero. The
 near scheduler does not prefer an open row, so near accesses are not batched per row.
 
+Failed far reads
+================
+
+The far scheduler marks a fill whose far R carried an error, and the fill is still written
+into its slot. The miss engine (``plc_mshr_fail``) then keeps three line vectors per MSHR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Vector
+     - Use
+   * - Release failure
+     - Lines whose held requests are answered SLVERR when the hold queue releases them.
+       Set in the MSHR that issued the failed read and in every younger live MSHR that moves
+       the line, own super-block or relocated neighbor. A full write leaving the hold queue
+       clears the bit in its MSHR and in the younger ones.
+   * - Decision failure
+     - Failed lines with no full write decided since the miss. Stage 3 checks every hit
+       against it and marks the request failed, and stage 4 checks again before it sends a
+       request as a hit. It also gives the lines that the repair step does not write back.
+   * - Full writes
+     - Lines with a full write decided since the allocation, so that a failure arriving
+       after that write leaves the line out of the decision failure.
+
+A failed request that is not held goes from stage 4 straight to the response scheduler,
+which answers it SLVERR with zero data and without a near access. A held request is
+checked again when it leaves the hold queue, with the flag from stage 3 or the release
+failure of its MSHR, and goes to the response scheduler in the same way. A full write is
+never failed. Because the hold queue releases the requests of one line in age order, the
+requests before a full write are failed and the ones after it are served.
+
+A failed MSHR leaves the set chain as soon as it has finished and released its held
+requests, so no younger operation of the set waits for the repair. The MSHR then frees
+itself into its repair record, which holds the super-block and the decision failure. The
+record offers its repair step to the front end, which takes repair steps ahead of CSR
+entries and upstream requests. The tag pipeline decides the step like a maintenance step
+of one entry, masks the failed lines out of the victim's dirty vector, traces it with kind
+6 and frees the record. While a record is still taken by an older failure of the same
+index, the failed MSHR stays allocated and its CAM entry keeps matching.
+
+A stage 3 request that waits for an MSHR cannot deadlock against repair steps. Only
+failed MSHRs wait for repairs, and each can free itself once the older failure on its
+index has been repaired. When a request is accepted, at most 16 live operations and the 3
+decisions ahead of it in the pipeline can still fail behind it, which is fewer than the
+32 places in MSHRs and records, so one MSHR always becomes free.
+
 Buffers and resources
 =====================
 
@@ -252,6 +300,12 @@ Buffers and resources
      - Flops
      - Every request on a pending line
      - Release
+   * - Repair records
+     - 16
+     - Super-block and failed lines
+     - Flops
+     - A finished MSHR with a failed far read
+     - Repair step decided
 
 At most 64 near reads, 64 near writes and 160 far reads are outstanding.
 

@@ -81,10 +81,29 @@ work that changes the architecture is reviewed the same way and adds rows here.
        Lines 8 to 15 then map one slot lower and return wrong data with OKAY, and the old
        top slot, still dirty, becomes a hole that the next placement overwrites.
      - Wrong data and data loss
-     - A far read error evicts the whole super-block with an ordered repair step and
-       answers SLVERR to the requests on the failed line. This is not built yet. The
-       rules are in Porgy-LLC Slice Interface, section Errors.
-     - ``err_far_read`` fails, listed.
+     - A far read error never drops a line. Requests to the failed line decided before the
+       repair are answered SLVERR, and an ordered repair step evicts the whole
+       super-block. The MSHR frees itself into a repair record per MSHR index, so no
+       request that waits for an MSHR can block the repair. The rules are in Porgy-LLC
+       Slice Interface, section Errors. One case stays open. When another decision evicts
+       the super-block before its repair step, that eviction still writes back a failed
+       line that a partial write made dirty.
+     - ``err_far_read`` passes. The ``miss_engine`` unit test injects 3% far read errors
+       and checks the records, repairs and failed-line answers.
+   * - D3
+     - A full write is attached to a pending line whose far read then fails. If the
+       repair dropped the line, the acknowledged write would be lost, and if it wrote
+       the line back after a partial write only, far memory would take fill data that
+       never arrived.
+     - Loss of an acknowledged write, or far memory corruption
+     - A full write replaces the failed data, is answered OKAY, stays dirty and is written
+       back by the repair. Only requests decided before it get SLVERR. A partial write to
+       the failed line decided before the repair and before any full write gets SLVERR on
+       B and changes no data, and the repair does not write that line back unless a full
+       write replaced it.
+     - ``err_far_read`` passes and covers the partial write to the failed line. A full
+       write to the failed line is left to ``s6_full_write_failed_fill``, which is planned
+       in Porgy-LLC Test Plan and not written yet.
    * - R7
      - With 0.9 dirty lines per cycle held for a 41-cycle near read and a 150-cycle far
        write, the write-back buffer needs about 172 entries. The planned 32 entries carry

@@ -1103,36 +1103,55 @@ the B of that write.
 
 The data of an SLVERR beat is zero for an illegal read and carries no meaning for any
 other read. After a near write error or a far write error the contents of that line are
-not defined until a full write to it. In runs with injected memory errors, a testbench compares responses, data of
+not defined until a full write to it. A near read error on the read of a held request is
+answered to that request with SLVERR. No error stops the slice or leaves a request
+unanswered. In runs with injected memory errors, a testbench compares responses, data of
 OKAY responses and the invariants, and it compares the tag dump only in runs without
 errors.
 
-Not yet implemented
--------------------
+Far read errors
+---------------
 
-The design must follow the rules below, which the current build does not implement yet.
+A far read error fails one line of the super-block that the read was filling. The line
+stays failed from the decision of the miss that issued the read until the repair step of
+that miss. A failure is kept by line address. If another decision evicts the super-block
+before its repair step, a hit on the failed line of a new residency that is decided
+before the repair is still answered SLVERR, and a miss on that line is served normally.
 
-#. A far read error answers SLVERR to every request to the failed line that is decided
-   before its repair step and before any full write to that line. A read gets SLVERR on
-   R, and a partial write gets SLVERR on B and changes no data.
-#. A full write to a line whose far read is pending replaces the fill data and is
-   answered OKAY even when that far read fails. From that write on, requests to the line
-   are served normally, and the repair writes the line back.
-#. The error is followed by a repair step in the acceptance order, traced with kind 6.
-   The step evicts the whole super-block, because dropping one line would shift every
-   line above it. It writes back the other dirty lines of the super-block, makes no
-   predictor update and adds nothing to ``LINES_USED`` or ``LINES_UNUSED``. The trace record carries the tag
-   and start of the super-block and lists it as the only evicted entry. Requests decided
-   after the repair find the super-block absent.
-#. Requests to the other lines of the super-block that are decided before the repair
-   complete normally, and their writes reach far memory through the repair.
-#. The MSHR of a failed far read is kept until its repair step is decided. A repair step
-   can pass a request that is stalled for a resource, and one victim record is reserved
-   for every MSHR so that a repair never waits for one.
-#. A partial write is acknowledged only once the line it merges into is in the slice,
-   so a far read error on that line can still be answered.
-#. A near read error on the read of a waiting request is answered to it with SLVERR.
-#. No error stops the slice or leaves a request unanswered.
+* A request to a failed line that is decided after the miss, before the repair step and
+  before any full write to that line decided after the miss is answered SLVERR. A read
+  gets SLVERR on R. A partial write gets SLVERR on B and changes no data, and it still
+  makes the line DIRTY in the tag state.
+* A full write to a failed line, or to a line whose far read is still pending, replaces
+  the fill data and is answered OKAY even when that far read fails. From that write on,
+  requests to the line are served normally, and the line is written back like any other
+  dirty line.
+* Requests to the other lines of the super-block complete normally, and their writes
+  reach far memory through the repair.
+* A partial write is acknowledged only once the line it merges into is in the slice, so
+  a far read error on that line can still be answered.
+
+Every miss with at least one failed far read is followed by one repair step in the
+acceptance order, traced with kind 6. Like a maintenance step, it is not counted in the
+order field. It evicts the whole
+super-block with the failed tag when that tag is resident in the set, because dropping one
+line would shift every line above it. The trace record carries the tag and start of the
+super-block and lists it as the only evicted entry. When the tag is not resident, the step
+evicts nothing and carries start 0. The step writes back the dirty lines of the
+super-block except failed lines that no full write replaced, makes no predictor update,
+adds nothing to ``LINES_USED`` or ``LINES_UNUSED``, and frees its slots in ``HOLE_SLOTS``.
+Requests decided after the repair find the super-block absent.
+
+The repair step of a miss enters the acceptance order after the MSHR of the miss has
+finished all its far reads and near operations and has released its held requests. A
+repair step goes ahead of every request and register write that waits to enter the
+acceptance order. Each MSHR has one repair record. A finished MSHR with a failed read
+frees itself into its record, and it stays allocated only while the record still holds an
+older failure whose repair step has not been decided. No other resource waits for a
+repair step. A request that waits for an MSHR can have at most 19 failures behind it in
+the acceptance order, from the 16 live operations and the 3 decisions ahead of it in the
+tag pipeline. All 16 MSHRs can only be kept together with 32 such failures, so an MSHR
+always becomes free and repairs never deadlock the slice.
 
 Reset
 =====
