@@ -87,7 +87,8 @@ work that changes the architecture is reviewed the same way and adds rows here.
        request that waits for an MSHR can block the repair. The rules are in Porgy-LLC
        Slice Interface, section Errors. One case stays open. When another decision evicts
        the super-block before its repair step, that eviction still writes back a failed
-       line that a partial write made dirty.
+       line that a partial write made dirty. If a new miss then writes the failed line
+       of the super-block before the repair, the repair does not write that line back.
      - ``err_far_read`` passes. The ``miss_engine`` unit test injects 3% far read errors
        and checks the records, repairs and failed-line answers.
    * - D3
