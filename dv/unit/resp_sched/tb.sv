@@ -79,7 +79,9 @@ module tb;
       .rbuf_wr_err_i   (rbuf_wr_err),
       .wr_ack_valid_i  (wr_ack_valid),
       .wr_ack_idx_i    (wr_ack_idx),
-      .wr_ack_err_i    (wr_ack_err)
+      .wr_ack_err_i    (wr_ack_err),
+      .fail_valid_i    ('0),
+      .fail_i          ('0)
   );
 
   // Scoreboard state
