@@ -89,6 +89,10 @@ module plc_near_sched
     output logic [WDB_IDX_W-1:0] wr_ack_idx_o,
     output logic                 wr_ack_err_o,
 
+    // Row batching
+    input  logic [7:0] batch_limit_i,
+    output logic [1:0] row_switch_o,
+
     output logic       raw_wait_o,
     output err_event_t rd_err_o,
     output err_event_t wr_err_o
@@ -243,7 +247,42 @@ module plc_near_sched
     end
   end
 
-  // Pick the oldest ready read and the oldest ready write
+  // Mark the entries in the row each channel last issued to
+  logic [SET_W-1:0] rd_row_q, wr_row_q;
+  logic rd_row_ok_q, wr_row_ok_q;
+  logic [7:0] rd_run_q, wr_run_q;
+  logic [QUEUE_DEPTH-1:0] rd_in_row, wr_in_row;
+
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      rd_in_row[e] = rd_row_ok_q && q_track_q[e].set == rd_row_q;
+      wr_in_row[e] = wr_row_ok_q && q_track_q[e].set == wr_row_q;
+    end
+  end
+
+  // Choose the pool to pick from
+  // A limit of 0 or 1 turns batching off. Otherwise the open row is kept until it has
+  // no ready entry, or until the run reaches the limit while another row has one.
+  logic batching;
+  logic [QUEUE_DEPTH-1:0] rd_row_pool, wr_row_pool;
+  logic [QUEUE_DEPTH-1:0] rd_alt_pool, wr_alt_pool;
+  logic rd_run_full, wr_run_full;
+  logic rd_use_row, wr_use_row;
+
+  assign batching = batch_limit_i > 8'd1;
+  assign rd_run_full = batching && rd_run_q >= batch_limit_i;
+  assign wr_run_full = batching && wr_run_q >= batch_limit_i;
+  assign rd_row_pool = rd_ready & rd_in_row;
+  assign wr_row_pool = wr_ready & wr_in_row;
+  assign rd_alt_pool = batching ? rd_ready & ~rd_in_row : rd_ready;
+  assign wr_alt_pool = batching ? wr_ready & ~wr_in_row : wr_ready;
+  assign rd_use_row = batching && rd_row_pool != '0 && !(rd_run_full && rd_alt_pool != '0);
+  assign wr_use_row = batching && wr_row_pool != '0 && !(wr_run_full && wr_alt_pool != '0);
+
+  // Pick the oldest entry of each pool
+  // Both pools are searched in parallel so that the pool choice only steers a final mux.
+  logic [QUEUE_DEPTH-1:0] rd_row_oldest, wr_row_oldest;
+  logic [QUEUE_DEPTH-1:0] rd_alt_oldest, wr_alt_oldest;
   logic [QUEUE_DEPTH-1:0] rd_oldest, wr_oldest;
   logic [QUEUE_IDX_W-1:0] rd_entry, wr_entry;
 
@@ -251,8 +290,14 @@ module plc_near_sched
     rd_entry = '0;
     wr_entry = '0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      rd_oldest[e] = rd_ready[e] && (rd_ready & q_older_q[e]) == '0;
-      wr_oldest[e] = wr_ready[e] && (wr_ready & q_older_q[e]) == '0;
+      rd_row_oldest[e] = rd_row_pool[e] && (rd_row_pool & q_older_q[e]) == '0;
+      wr_row_oldest[e] = wr_row_pool[e] && (wr_row_pool & q_older_q[e]) == '0;
+      rd_alt_oldest[e] = rd_alt_pool[e] && (rd_alt_pool & q_older_q[e]) == '0;
+      wr_alt_oldest[e] = wr_alt_pool[e] && (wr_alt_pool & q_older_q[e]) == '0;
+    end
+    rd_oldest = rd_use_row ? rd_row_oldest : rd_alt_oldest;
+    wr_oldest = wr_use_row ? wr_row_oldest : wr_alt_oldest;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
       if (rd_oldest[e]) rd_entry |= QUEUE_IDX_W'(e);
       if (wr_oldest[e]) wr_entry |= QUEUE_IDX_W'(e);
     end
@@ -282,6 +327,43 @@ module plc_near_sched
     if (issue_rd && !q_empty) leave[rd_entry] = 1'b1;
     if (issue_wr && !q_empty) leave[wr_entry] = 1'b1;
   end
+
+  // Track the open row and the run length of each channel
+  logic rd_same_row, wr_same_row;
+  logic [1:0] row_switch_q;
+
+  assign rd_same_row = q_empty ? rd_row_ok_q && in_sel.set == rd_row_q :
+      (rd_oldest & rd_in_row) != '0;
+  assign wr_same_row = q_empty ? wr_row_ok_q && in_sel.set == wr_row_q :
+      (wr_oldest & wr_in_row) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_row_q <= '0;
+      rd_row_ok_q <= 1'b0;
+      rd_run_q <= '0;
+      wr_row_q <= '0;
+      wr_row_ok_q <= 1'b0;
+      wr_run_q <= '0;
+      row_switch_q <= '0;
+    end else begin
+      if (issue_rd) begin
+        rd_row_q <= cand_rd.set;
+        rd_row_ok_q <= 1'b1;
+        rd_run_q <= !rd_same_row ? 8'd1 : rd_run_q == '1 ? rd_run_q : rd_run_q + 8'd1;
+      end
+      if (issue_wr) begin
+        wr_row_q <= cand_wr.set;
+        wr_row_ok_q <= 1'b1;
+        wr_run_q <= !wr_same_row ? 8'd1 : wr_run_q == '1 ? wr_run_q : wr_run_q + 8'd1;
+      end
+      row_switch_q <= {
+        issue_wr && wr_row_ok_q && !wr_same_row, issue_rd && rd_row_ok_q && !rd_same_row
+      };
+    end
+  end
+
+  assign row_switch_o = row_switch_q;
 
   // Update entries, ages and slot order
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -607,5 +689,13 @@ module plc_near_sched
               m_near_bvalid_i |-> wr_busy_q[b_id] && m_near_bid_i < NEAR_ID_W'(NEAR_WR_MAX))
   `PLC_ASSERT(a_r_single_beat, m_near_rvalid_i |-> m_near_rlast_i)
   `PLC_ASSERT(a_pick_free, rd_pick_ok_q |-> !rd_busy_q[rd_pick_q])
+  `PLC_ASSERT(a_read_pick_ready,
+              (rd_oldest & ~rd_ready) == '0 && (rd_ready != '0) == (rd_oldest != '0))
+  `PLC_ASSERT(a_write_pick_ready,
+              (wr_oldest & ~wr_ready) == '0 && (wr_ready != '0) == (wr_oldest != '0))
+  `PLC_ASSERT(a_read_run_limit,
+              issue_rd && !q_empty && rd_run_full && rd_alt_pool != '0 |-> !rd_same_row)
+  `PLC_ASSERT(a_write_run_limit,
+              issue_wr && !q_empty && wr_run_full && wr_alt_pool != '0 |-> !wr_same_row)
 
 endmodule

@@ -285,6 +285,14 @@ module plc_slice
   err_event_t near_wr_err;
   err_event_t far_rd_err;
   err_event_t far_wr_err;
+  logic [7:0] near_batch_limit;
+  // Row switch pulses have no consumer in this build
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] near_row_switch;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Batch near accesses up to the NEAR_BATCH reset value
+  assign near_batch_limit = 8'd8;
 
   // Open the upstream ports once both arrays are cleared
   assign init_done = tag_init_done && pred_init_done;
@@ -617,6 +625,8 @@ module plc_slice
       .wr_ack_valid_o  (wr_ack_valid),
       .wr_ack_idx_o    (wr_ack_idx),
       .wr_ack_err_o    (wr_ack_err),
+      .batch_limit_i   (near_batch_limit),
+      .row_switch_o    (near_row_switch),
       .raw_wait_o      (raw_wait),
       .rd_err_o        (near_rd_err),
       .wr_err_o        (near_wr_err)
