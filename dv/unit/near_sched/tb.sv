@@ -6,6 +6,7 @@ module tb;
   import plc_pkg::*;
 
   localparam int unsigned PRODUCERS = 4;
+  localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned SEED = 32'h5eed_0001;
 
   logic clk_i = 1'b0;
@@ -44,6 +45,8 @@ module tb;
   logic wr_ack_valid, wr_ack_err;
   logic [WDB_IDX_W-1:0] wr_ack_idx;
   logic raw_wait;
+  logic [7:0] batch_limit = 8'd8;
+  logic [1:0] row_switch;
   err_event_t rd_err;
   err_event_t wr_err;
 
@@ -114,6 +117,8 @@ module tb;
       .wr_ack_valid_o  (wr_ack_valid),
       .wr_ack_idx_o    (wr_ack_idx),
       .wr_ack_err_o    (wr_ack_err),
+      .batch_limit_i   (batch_limit),
+      .row_switch_o    (row_switch),
       .raw_wait_o      (raw_wait),
       .rd_err_o        (rd_err),
       .wr_err_o        (wr_err)
@@ -147,10 +152,15 @@ module tb;
   int b_err_percent = 0;
   bit gen_enable = 1'b0;
   int next_slot = 0;
+  int row_count = 2;  // rows (sets) used for traffic
+  int hot_percent = 0;  // chance an op goes to the first row
 
-  // Tags and sets used for traffic
-  function automatic logic [SET_W-1:0] pick_set(input int sel);
-    return sel[0] ? SET_W'(SETS - 1) : SET_W'(5);
+  // Sets used for traffic
+  function automatic logic [SET_W-1:0] pick_set();
+    int sel;
+    sel = $urandom_range(0, 99) < hot_percent ? 0 : $urandom_range(0, row_count - 1);
+    if (sel == 1) return SET_W'(SETS - 1);
+    return SET_W'((5 + 3 * sel) % SETS);
   endfunction
 
   // Buffer pools (1 = free)
@@ -231,7 +241,7 @@ module tb;
       op.set  = SET_W'(next_slot / ROW_SLOTS);
       op.slot = SLOT_W'(next_slot % ROW_SLOTS);
     end else begin
-      op.set  = pick_set($urandom_range(0, 1));
+      op.set  = pick_set();
       op.slot = SLOT_W'($urandom_range(0, slot_span - 1));
     end
     op.write = write;
@@ -279,6 +289,8 @@ module tb;
     bit write;
     bit issued;
     bit done;
+    bit picked;
+    int waited;
   } order_t;
 
   order_t slot_ops[int][$];
@@ -311,6 +323,179 @@ module tb;
   function automatic void finish_op(input int key, input int seq);
     foreach (slot_ops[key][i]) if (slot_ops[key][i].seq == seq) slot_ops[key][i].done = 1'b1;
     while (slot_ops[key].size() > 0 && slot_ops[key][0].done) void'(slot_ops[key].pop_front());
+    if (slot_ops[key].size() == 0) slot_ops.delete(key);
+  endfunction
+
+  // Row batching model, per channel (0 read, 1 write)
+  // Ops are picked when the scheduler issues them, one cycle before ARVALID or AWVALID.
+  typedef struct {
+    int key;
+    int index;
+    int seq;
+  } cand_t;
+
+  bit row_valid[2];
+  int row_open[2];
+  int row_run[2];
+  int model_switches[2];
+  int switch_pulses[2];
+  int preferred_picks = 0;
+  int row_choices = 0;
+  int forced_switches = 0;
+  int picks_checked = 0;
+  int wait_worst = 0;
+  bit bypass_pending[2];
+  int bypass_key[2];
+
+  // An allowed op waits at most this many issues on its channel
+  function automatic int wait_bound();
+    return QUEUE_DEPTH * (batch_limit > 8'd1 ? int'(batch_limit) : 1) - 1;
+  endfunction
+
+  // Ops of one kind that the per-slot ordering rules allow to issue now
+  function automatic void allowed_ops(input bit write, ref cand_t list[$]);
+    list.delete();
+    foreach (slot_ops[key]) begin
+      bit older_unpicked;
+      bit older_busy;
+      bit older_write_busy;
+      older_unpicked = 1'b0;
+      older_busy = 1'b0;
+      older_write_busy = 1'b0;
+      foreach (slot_ops[key][i]) begin
+        if (!slot_ops[key][i].picked) begin
+          if (slot_ops[key][i].write == write && !older_unpicked &&
+              !(write ? older_busy : older_write_busy)) begin
+            list.push_back('{key, i, slot_ops[key][i].seq});
+          end
+          older_unpicked = 1'b1;
+        end else if (!slot_ops[key][i].done) begin
+          older_busy = 1'b1;
+          if (slot_ops[key][i].write) older_write_busy = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int unpicked_ops();
+    int count;
+    count = 0;
+    foreach (slot_ops[key]) foreach (slot_ops[key][i]) if (!slot_ops[key][i].picked) count++;
+    return count;
+  endfunction
+
+  // Move the open row of a channel to the row of a picked op
+  function automatic void open_row(input bit write, input int key);
+    int row;
+    row = key / ROW_SLOTS;
+    if (row_valid[write] && row == row_open[write]) begin
+      row_run[write]++;
+    end else begin
+      if (row_valid[write]) model_switches[write]++;
+      row_run[write] = 1;
+    end
+    row_valid[write] = 1'b1;
+    row_open[write]  = row;
+  endfunction
+
+  // Check one issue from the queue against the batching rule
+  function automatic void check_pick(input bit write, input int key);
+    cand_t list[$];
+    int found;
+    int oldest;
+    int in_row;
+    int other;
+    int want;
+    string kind;
+    kind = write ? "write" : "read";
+    allowed_ops(write, list);
+    found  = -1;
+    oldest = -1;
+    in_row = -1;
+    other  = -1;
+    foreach (list[i]) begin
+      bit same;
+      same = row_valid[write] && list[i].key / ROW_SLOTS == row_open[write];
+      if (list[i].key == key) found = i;
+      if (oldest < 0 || list[i].seq < list[oldest].seq) oldest = i;
+      if (same && (in_row < 0 || list[i].seq < list[in_row].seq)) in_row = i;
+      if (!same && (other < 0 || list[i].seq < list[other].seq)) other = i;
+    end
+    check(found >= 0, $sformatf("%s issued to slot %0d while not allowed", kind, key));
+    if (found < 0) return;
+
+    // Expected pick
+    if (in_row >= 0 && in_row != oldest) row_choices++;
+    if (batch_limit <= 8'd1 || in_row < 0) begin
+      want = oldest;
+    end else if (row_run[write] >= int'(batch_limit) && other >= 0) begin
+      want = other;
+      forced_switches++;
+    end else begin
+      want = in_row;
+      if (in_row != oldest) preferred_picks++;
+    end
+    check(found == want, $sformatf(
+          "%s pick: slot %0d issued, slot %0d expected (open row %0d, run %0d, limit %0d)",
+          kind,
+          key,
+          list[want].key,
+          row_open[write],
+          row_run[write],
+          batch_limit
+          ));
+    picks_checked++;
+
+    // Every other allowed op waited one more issue
+    foreach (list[i]) begin
+      if (i != found) begin
+        int waited;
+        slot_ops[list[i].key][list[i].index].waited++;
+        waited = slot_ops[list[i].key][list[i].index].waited;
+        if (waited > wait_worst) wait_worst = waited;
+        check(waited <= wait_bound(), $sformatf(
+              "%s of slot %0d waited %0d issues, bound %0d", kind, list[i].key, waited, wait_bound()
+              ));
+      end
+    end
+    slot_ops[key][list[found].index].picked = 1'b1;
+    open_row(write, key);
+  endfunction
+
+  // Mark the op that bypassed the empty queue, once its acceptance is recorded
+  function automatic void finish_bypass(input bit write);
+    bit marked;
+    marked = 1'b0;
+    foreach (slot_ops[bypass_key[write]][i]) begin
+      if (!marked && !slot_ops[bypass_key[write]][i].picked &&
+          slot_ops[bypass_key[write]][i].write == write) begin
+        slot_ops[bypass_key[write]][i].picked = 1'b1;
+        marked = 1'b1;
+      end
+    end
+    check(marked, $sformatf("bypass issue at slot %0d matches no accepted op", bypass_key[write]));
+    open_row(write, bypass_key[write]);
+    bypass_pending[write] = 1'b0;
+  endfunction
+
+  // Sample the scheduler's issues before this edge changes any state
+  function automatic void sample_issues();
+    bit issue[2];
+    int key  [2];
+    issue[0] = u_dut.issue_rd;
+    issue[1] = u_dut.issue_wr;
+    key[0]   = slot_key(u_dut.cand_rd.set, u_dut.cand_rd.slot);
+    key[1]   = slot_key(u_dut.cand_wr.set, u_dut.cand_wr.slot);
+    for (int w = 0; w < 2; w++) begin
+      if (!issue[w]) continue;
+      if (u_dut.q_empty) begin
+        check(unpicked_ops() == 0, "bypass issue while ops wait");
+        bypass_pending[w] = 1'b1;
+        bypass_key[w] = key[w];
+      end else begin
+        check_pick(w[0], key[w]);
+      end
+    end
   endfunction
 
   // Near memory model
@@ -394,6 +579,7 @@ module tb;
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cycle++;
+      sample_issues();
 
       // Accepted ops update the reference
       if (measure_rate && in_valid != '0) begin
@@ -417,7 +603,7 @@ module tb;
           taken[p] = 1'b1;
           accepts++;
           accept_cycle[key] = cycle;
-          slot_ops[key].push_back('{seq_counter, op.write, 1'b0, 1'b0});
+          slot_ops[key].push_back('{seq_counter, op.write, 1'b0, 1'b0, 1'b0, 0});
           seq_counter++;
           if (op.write) begin
             unique case (op.buffer)
@@ -440,6 +626,10 @@ module tb;
           end
         end
       end
+
+      for (int w = 0; w < 2; w++) if (bypass_pending[w]) finish_bypass(w[0]);
+      if (row_switch[0]) switch_pulses[0]++;
+      if (row_switch[1]) switch_pulses[1]++;
 
       // Source reads free FRB and move entries
       if (frb_rd_en) frb_free[frb_rd_idx] = 1'b1;
@@ -472,9 +662,9 @@ module tb;
         check(awid < NEAR_ID_W'(NEAR_WR_MAX) && !wr_id_busy[awid],
               "AW ID reused while outstanding");
         check(awlen == 0 && awsize == 3'd6 && awburst == 2'b01, "AW burst fields");
-        wr_id_busy[awid[4:0]] = 1'b1;
-        wr_id_seq[awid[4:0]]  = issue_op(key, 1'b1);
-        wr_id_key[awid[4:0]]  = key;
+        wr_id_busy[awid[5:0]] = 1'b1;
+        wr_id_seq[awid[5:0]]  = issue_op(key, 1'b1);
+        wr_id_key[awid[5:0]]  = key;
         wr_outstanding++;
         if (wr_outstanding > wr_outstanding_max) wr_outstanding_max = wr_outstanding;
         if (measure_latency && accept_cycle.exists(key)) begin
@@ -533,9 +723,9 @@ module tb;
         finish_op(rd_id_key[rid[5:0]], rd_id_seq[rid[5:0]]);
       end
       if (bvalid && bready) begin
-        wr_id_busy[bid[4:0]] = 1'b0;
+        wr_id_busy[bid[5:0]] = 1'b0;
         wr_outstanding--;
-        finish_op(wr_id_key[bid[4:0]], wr_id_seq[bid[4:0]]);
+        finish_op(wr_id_key[bid[5:0]], wr_id_seq[bid[5:0]]);
       end
 
       // Read data reaches its destination
@@ -818,10 +1008,75 @@ module tb;
       check(acks_seen > acks_before && ack_errors > 0, "write acks carry errors");
     end
 
+    $display("phase 7: row batching at limit 8");
+    r_err_percent = 0;
+    b_err_percent = 0;
+    distinct_slots = 1'b0;
+    slot_span = 32;
+    row_count = 4;
+    gen_percent = 80;
+    ready_percent = 50;
+    write_percent = 40;
+    lat_min = 2;
+    lat_max = 30;
+    batch_phase(8'd8, 0, 5000);
+    check(preferred_picks > 200, "younger ops of the open row picked first");
+
+    $display("phase 8: row limit on a hot row");
+    batch_phase(8'd4, 70, 5000);
+    check(forced_switches > 100, "row left at the limit");
+
+    $display("phase 9: batching off at limits 1 and 0");
+    batch_phase(8'd1, 0, 3000);
+    check(row_choices > 200, "oldest picked over the open row");
+    batch_phase(8'd0, 0, 3000);
+    check(row_choices > 200, "oldest picked over the open row");
+
+    $display("phase 10: limit changed under traffic");
+    batch_reset(8'd2, 50);
+    run(2000);
+    batch_limit = 8'd16;
+    run(2000);
+    drain(3000);
+    batch_report();
+    check(forced_switches > 100, "row left at the limit");
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "near scheduler test failed");
     $finish;
   end
+
+  // Clear the batching statistics and set the limit with the queue empty
+  task automatic batch_reset(input logic [7:0] limit, input int hot);
+    batch_limit = limit;
+    hot_percent = hot;
+    preferred_picks = 0;
+    row_choices = 0;
+    forced_switches = 0;
+    picks_checked = 0;
+    wait_worst = 0;
+    model_switches = '{0, 0};
+    switch_pulses = '{0, 0};
+  endtask
+
+  task automatic batch_report();
+    $display(
+        "  %0d picks checked, %0d for the open row, %0d at the limit, worst wait %0d (bound %0d)",
+        picks_checked, preferred_picks, forced_switches, wait_worst, wait_bound());
+    $display("  row switches: %0d reads, %0d writes", model_switches[0], model_switches[1]);
+    check(picks_checked > 1000, "queued issues checked");
+    check(switch_pulses[0] == model_switches[0], "read row switches reported");
+    check(switch_pulses[1] == model_switches[1], "write row switches reported");
+    check(model_switches[0] > 0 && model_switches[1] > 0, "rows switched on both channels");
+  endtask
+
+  // Run traffic at one limit and report the batching statistics
+  task automatic batch_phase(input logic [7:0] limit, input int hot, input int cycles);
+    batch_reset(limit, hot);
+    run(cycles);
+    drain(3000);
+    batch_report();
+  endtask
 
   // Offer a write and, one cycle later, a read of the same slot
   function automatic bit make_write_then_read();
