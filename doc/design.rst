@@ -98,6 +98,7 @@ Units
      - Takes near operations from the tag pipeline, the hold queue, the miss engine and
        the write-back engine in round-robin order, keeps up to 8 of them waiting and
        issues out of order across slots while keeping per-slot order on the near port.
+       Batches each channel per row.
    * - Far scheduler
      - ``plc_far_sched``
      - Far reads into the far read buffer and far writes from the write-back buffer.
@@ -151,11 +152,11 @@ below are the ones the units rely on.
 #. Within one set, an operation hands its near operations only after every older
    operation of the set has finished handing, including the release of every request
    held on an older MSHR.
-#. Each cycle the near scheduler issues the oldest ready read and the oldest ready write.
-   An operation may pass older operations of other slots but never an older operation of
-   its own slot. A read of a slot waits for the B of every older write of that slot. A
-   write waits for the R of every older read and the B of every older write of that
-   slot.
+#. Each cycle the near scheduler issues one ready read and one ready write, each chosen by
+   the row rule under Near port batching. An operation may pass older operations of other
+   slots but never an older operation of its own slot. A read of a slot waits for the B
+   of every older write of that slot. A write waits for the R of every older read and the
+   B of every older write of that slot.
 #. An MSHR issues no far read and does not raise ``op_ready`` until every victim group
    that was live at its allocation and contains its super-block has received all its far
    B responses. This lets far reads see written-back data and keeps the far writes of
@@ -171,8 +172,33 @@ below are the ones the units rely on.
 #. A write is acknowledged when its near write returns its B.
 
 Far reads are not forwarded from the write-back buffer. A far read of a line with an older
-write-back waits for that write-back to finish, and ``FAR_FORWARDS`` stays at zero. The
-near scheduler does not prefer an open row, so near accesses are not batched per row.
+write-back waits for that write-back to finish, and ``FAR_FORWARDS`` stays at zero.
+
+Near port batching
+==================
+
+A near row is one set, so the read and the write channel of the near scheduler each keep
+the set of their last issue as the open row, together with the length of the current run
+to that row (saturating at 255). Every cycle the eight queue entries compare their sets
+with both open rows, in parallel with the search for conflicts with operations in flight.
+
+The oldest ready entry is searched in two pools at the same time: the ready entries of
+the open row, and the ready entries of the other rows. The open-row pool wins while it is
+not empty, unless the run has reached ``batch_limit_i`` and the other pool is not empty.
+The pool choice only steers the final multiplexer, so the issue path grows by a reduction
+and a 2:1 multiplexer. With a limit of 0 or 1 the second pool holds every ready entry, and
+the scheduler issues oldest first. An operation that bypasses the empty queue also moves
+the open row and counts in the run.
+
+With limit L, a ready operation is issued after at most 8 × max(L, 1) − 1 other issues on
+its channel. At most seven entries are older than it. While it waits outside the open
+row, each change of row picks it or an older entry, and a row holds the channel for at
+most L issues. While it waits in the open row, only older entries of that row go first.
+
+The scheduler pulses ``row_switch_o`` (bit 0 for reads, bit 1 for writes) one cycle after
+an issue to a row other than the previous one on that channel. The first issue after
+reset is not a switch. ``plc_slice`` ties the limit to 8, the reset value of
+``NEAR_BATCH``, and leaves the pulses unconnected.
 
 Buffers and resources
 =====================

@@ -355,6 +355,27 @@ The memories behind the masters may return R and B out of order across IDs, and 
 order a read against a write. Testbench models should do both to expose missing hazard
 checks.
 
+Near access order
+-----------------
+
+A near row holds the 256 slots of one set (16 KB), so the row of a near access is its
+set. The near master issues at most one read on AR and one write on AW per cycle, and it
+may reorder accesses to different slots. An access may issue only after every older
+access to its slot has issued. A read also waits for the B of every older write to its
+slot, and a write waits for the R of every older read and the B of every older write to
+its slot. Older means generated earlier by the slice.
+
+Among the accesses that may issue, each channel takes the oldest one to the row of the
+last access it issued. It takes the oldest access to another row instead when no access
+to its row may issue, or when its last ``NEAR_BATCH.LIMIT`` accesses all went to its row
+and an access to another row may issue. A limit of 0 or 1 turns the preference off, and
+the channel then takes the oldest access that may issue. A new limit applies from the
+next issue.
+
+With a limit of L, an access that may issue waits for at most 8 × max(L, 1) − 1 other
+accesses on its channel. Each change of row on a channel is counted in ``ROW_SW_RD`` or
+``ROW_SW_WR``. The first access after reset is not a change of row.
+
 APB4 slave
 ----------
 
