@@ -199,8 +199,8 @@ most L issues. While it waits in the open row, only older entries of that row go
 
 The scheduler pulses ``row_switch_o`` (bit 0 for reads, bit 1 for writes) one cycle after
 an issue to a row other than the previous one on that channel. The first issue after
-reset is not a switch. ``plc_slice`` ties the limit to 8, the reset value of
-``NEAR_BATCH``, and leaves the pulses unconnected.
+reset is not a switch. The limit comes from ``NEAR_BATCH`` and the pulses count in
+``ROW_SW_RD`` and ``ROW_SW_WR``.
 
 Failed far reads
 ================

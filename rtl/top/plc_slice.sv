@@ -305,14 +305,8 @@ module plc_slice
   err_event_t near_wr_err;
   err_event_t far_rd_err;
   err_event_t far_wr_err;
-  logic [7:0] near_batch_limit;
-  // Row switch pulses have no consumer in this build
-  // verilator lint_off UNUSEDSIGNAL
+  logic [plc_regs_pkg::REG_NEAR_BATCH_LIMIT_W-1:0] near_batch_limit;
   logic [1:0] near_row_switch;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Batch near accesses up to the NEAR_BATCH reset value
-  assign near_batch_limit = 8'd8;
 
   // Open the upstream ports once both arrays are cleared
   assign init_done = tag_init_done && pred_init_done;
@@ -778,12 +772,6 @@ module plc_slice
       .fail_i          ({held_fail, s4_fail})
   );
 
-  // Batch limit held on a wire until the near scheduler takes it
-  logic [plc_regs_pkg::REG_NEAR_BATCH_LIMIT_W-1:0] near_batch_limit;
-  logic unused_near_batch_limit;
-
-  assign unused_near_batch_limit = ^near_batch_limit;
-
   // Registers
   plc_csr u_csr (
       .clk_i             (clk_i),
@@ -817,8 +805,7 @@ module plc_slice
       .dbg_valid_i       (dbg_valid),
       .dbg_data_i        (dbg_data),
       .near_batch_limit_o(near_batch_limit),
-      // Tied off until the near scheduler reports its row switches
-      .near_row_switch_i ('0),
+      .near_row_switch_i (near_row_switch),
       .repair_i          (repair_done)
   );
 
