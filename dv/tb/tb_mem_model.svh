@@ -102,6 +102,8 @@ class tb_mem_model;
   longint last_r_cycle;
   longint window_r_count;
   longint first_ar_cycle;
+  int peak_reads;
+  int peak_writes;
 
   function new(string name, virtual tb_axi_if vif, tb_rng rng, bit far_side, int read_limit,
                int latency);
@@ -218,11 +220,13 @@ class tb_mem_model;
   endfunction
 
   function void start_window();
-    first_r_cycle  = -1;
-    last_r_cycle   = -1;
+    first_r_cycle = -1;
+    last_r_cycle = -1;
     window_r_count = 0;
     first_ar_cycle = -1;
     ar_busy_cycles = 0;
+    peak_reads = 0;
+    peak_writes = 0;
   endfunction
 
   function int outstanding();
@@ -419,6 +423,11 @@ class tb_mem_model;
       issued.push_back(write);
       aw_count++;
     end
+
+    // Highest number of transfers waiting for R or B
+    if (reads.size() > peak_reads) peak_reads = reads.size();
+    if (writes.size() + aw_id_queue.size() > peak_writes)
+      peak_writes = writes.size() + aw_id_queue.size();
 
     // Write response
     if (vif.bvalid && !vif.bready) error("B not ready");

@@ -54,6 +54,8 @@ class tb_scoreboard;
   int read_ids[256][$];
   int write_ids[256][$];
   int open_requests;
+  int open_reads;
+  int peak_open_reads;
   int w_beats_owed;
   int bad_write_owner;
   bit touched_sets[int];
@@ -67,6 +69,8 @@ class tb_scoreboard;
   tb_mem_write unmatched_writes[$];
   int writeback_count;
   longint trace_count;
+  bit [TRACE_W-1:0] trace_log[$];
+  bit keep_traces;
 
   // Maintenance walk as seen at the ports
   bit [47:0] maint_lo;
@@ -119,7 +123,9 @@ class tb_scoreboard;
     foreach (read_ids[i]) read_ids[i].delete();
     foreach (write_ids[i]) write_ids[i].delete();
     open_requests = 0;
-    w_beats_owed  = 0;
+    open_reads = 0;
+    peak_open_reads = 0;
+    w_beats_owed = 0;
     dut_traces.delete();
     model_events.delete();
     model_event_orders.delete();
@@ -243,6 +249,7 @@ class tb_scoreboard;
     t = trace_t'(bits);
     trace_count++;
     dut_traces.push_back(bits);
+    if (keep_traces) trace_log.push_back(bits);
     if (t.kind == TRACE_MAINT) begin
       if (int'(t.order) < fed) begin
         fail($sformatf(
@@ -328,6 +335,8 @@ class tb_scoreboard;
     entry.len = up.arlen;
     read_ids[entry.id].push_back(entry.order);
     open_requests++;
+    open_reads++;
+    if (open_reads > peak_open_reads) peak_open_reads = open_reads;
     if (legal) touched_sets[set_of(entry.addr)] = 1'b1;
   endfunction
 
@@ -436,6 +445,7 @@ class tb_scoreboard;
       entry.done_cycle = cycle;
       void'(read_ids[id].pop_front());
       open_requests--;
+      open_reads--;
     end
   endfunction
 

@@ -65,6 +65,19 @@ class tb_test;
     return env.sb.entries[order].done_cycle - env.sb.entries[order].accept_cycle;
   endfunction
 
+  // Highest occupancy seen from the ports during one stream
+  function void start_peaks();
+    env.sb.peak_open_reads  = env.sb.open_reads;
+    env.far_mem.peak_reads  = env.far_mem.reads.size();
+    env.far_mem.peak_writes = env.far_mem.writes.size() + env.far_mem.aw_id_queue.size();
+  endfunction
+
+  function void report_peaks(string label);
+    $display(
+        "[%0d] %s: at most %0d reads awaiting R, %0d far reads and %0d far writes outstanding",
+        env.cycle, label, env.sb.peak_open_reads, env.far_mem.peak_reads, env.far_mem.peak_writes);
+  endfunction
+
   // Fail unless the geometry allows the directed layout
   function bit needs_default_lines();
     if (SB_LINES == 64 && TAGS >= 8 && SETS >= 64) return 1'b1;
