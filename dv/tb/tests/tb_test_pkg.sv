@@ -24,7 +24,7 @@ package tb_test_pkg;
         tb_hit_stream_test t = new(name, env);
         test = t;
       end
-      "miss_stream": begin
+      "miss_stream", "miss_stream_fp", "miss_stream_dirty": begin
         tb_miss_stream_test t = new(name, env);
         test = t;
       end

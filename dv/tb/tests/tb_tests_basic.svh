@@ -107,6 +107,7 @@ class tb_hit_stream_test extends tb_test;
 
     // Latency on an idle slice
     phase("idle hit latency");
+    start_peaks();
     worst = 0;
     for (int i = 0; i < 8; i++) begin
       first = env.sb.entries.size();
@@ -117,6 +118,7 @@ class tb_hit_stream_test extends tb_test;
     end
     $display("[%0d] idle hit latency %0d cycles (target %0d)", env.cycle, worst,
              env.near_mem.read_latency + 8);
+    report_peaks("idle hits");
     check(worst <= longint'(env.near_mem.read_latency) + 8, $sformatf(
           "idle hit latency %0d over near latency + 8", worst));
     env.drain();
@@ -126,6 +128,7 @@ class tb_hit_stream_test extends tb_test;
     for (int s = 0; s < SETS; s++) set_order.push_back(s);
     set_order.shuffle();
     phase($sformatf("hit stream of %0d reads", SETS * lines_per_set));
+    start_peaks();
     first = env.sb.entries.size();
     id = 0;
     for (int l = 0; l < lines_per_set; l++) begin
@@ -156,17 +159,25 @@ class tb_hit_stream_test extends tb_test;
              env.cycle, count, last_r - first_r + 1, rate);
     $display("[%0d] loaded hit latency mean %0.1f max %0d cycles (target %0d)", env.cycle, mean,
              worst, env.near_mem.read_latency + 8);
+    report_peaks("hit stream");
     check(rate >= 0.9, $sformatf("hit throughput %0.3f below 0.9", rate));
     check(mean <= real'(env.near_mem.read_latency + 8), $sformatf(
           "loaded hit latency mean %0.1f over near latency + 8", mean));
+    check(worst <= longint'(env.near_mem.read_latency) + 8, $sformatf(
+          "loaded hit latency max %0d over near latency + 8", worst));
   endtask
 
 endclass
 
 class tb_miss_stream_test extends tb_test;
 
+  // Stream whose far read figure is checked: demand, footprint or dirty
+  string checked = "demand";
+
   function new(string name, tb_env env);
     super.new(name, env);
+    if (name == "miss_stream_fp") checked = "footprint";
+    if (name == "miss_stream_dirty") checked = "dirty";
   endfunction
 
   // Far R beats per cycle between the first and the last beat of a phase
@@ -179,61 +190,76 @@ class tb_miss_stream_test extends tb_test;
     ar_busy = real'(env.far_mem.ar_busy_cycles) / real'(env.cycle - env.far_mem.first_ar_cycle + 1);
     $display("[%0d] %s: %0d far reads in %0d cycles, R busy %0.3f (target 0.90), AR valid %0.3f",
              env.cycle, label, env.far_mem.window_r_count, window, busy, ar_busy);
+    report_peaks(label);
     return busy;
   endfunction
 
+  function void start_stream();
+    env.far_mem.start_window();
+    start_peaks();
+  endfunction
+
   task body();
-    int  count;
-    int  group;
-    real busy;
+    int count;
+    int group;
+    bit [15:0] hint;
+    real busy[string];
 
     env.set_default_fp(lines(0, 15));
 
     // One read per super-block
     count = 1024;
     phase($sformatf("%0d super-block misses, demanded line only", count));
-    env.far_mem.start_window();
+    start_stream();
     for (int i = 0; i < count; i++)
       void'(env.read(env.addr_of(64 + i / SETS, i % SETS, 0), i % 64, env.fresh_hint()));
     env.drain();
-    busy = far_busy("read misses");
-    check(busy >= 0.90, $sformatf("far read channel busy %0.3f below 0.90", busy));
+    busy["demand"] = far_busy("read misses");
 
-    // Every footprint line read
+    // Every footprint line read, one requester hint, reset thresholds
     count = 256;
-    phase($sformatf("%0d super-block misses, footprint read", count));
-    env.far_mem.start_window();
+    hint = env.fresh_hint();
+    phase($sformatf("%0d super-block misses, footprint read under hint %h", count, hint));
+    start_stream();
     for (int i = 0; i < count; i++)
       for (int l = 0; l < 16; l++)
         void'(env.read(
-            env.addr_of(128 + i / SETS, (i * 7 + 3) % SETS, l), (i * 16 + l) % 128, env.fresh_hint()
+            env.addr_of(128 + i / SETS, (i * 7 + 3) % SETS, l), (i * 16 + l) % 128, hint
         ));
     env.drain();
-    void'(far_busy("footprint reads"));
+    busy["footprint"] = far_busy("footprint reads");
 
-    // Dirty victims: full sets of written super-blocks, then more of them
+    // Dirty residents in every tag of a group of sets, unmeasured
     group = SETS >= 128 ? 64 : SETS / 2;
     phase($sformatf("dirty super-blocks in %0d sets", group));
-    for (int round = 0; round < 2; round++) begin
-      if (round == 1) begin
-        env.far_mem.start_window();
-        phase("dirty-victim miss stream");
-      end
-      for (int t = 0; t < TAGS; t++)
+    for (int t = 0; t < TAGS; t++)
       for (int s = 0; s < group; s++)
-      for (int l = 0; l < 16; l++)
-      void'(env.write(
-          env.addr_of(
-              256 + round * 16 + t, SETS - 1 - s, l
-          ),
-          (s + l) % 64,
-          env.fresh_hint(),
-          rng.line(),
-          '1
-      ));
-      env.drain();
-    end
-    void'(far_busy("dirty victims"));
+        for (int l = 0; l < 16; l++)
+          void'(env.write(
+              env.addr_of(256 + t, SETS - 1 - s, l), (s + l) % 64, env.fresh_hint(), rng.line(), '1
+          ));
+    env.drain();
+
+    // Read stream whose misses evict the dirty residents
+    phase("footprint read stream over dirty victims");
+    start_stream();
+    for (int t = 0; t < TAGS; t++)
+      for (int s = 0; s < group; s++) begin
+        hint = env.fresh_hint();
+        for (int l = 0; l < 16; l++)
+        void'(env.read(env.addr_of(272 + t, SETS - 1 - s, l), (s * 16 + l) % 128, hint));
+      end
+    env.drain();
+    busy["dirty"] = far_busy("dirty victims");
+
+    phase($sformatf(
+          "far read busy: demanded line %0.3f, footprint %0.3f, dirty victims %0.3f",
+          busy["demand"],
+          busy["footprint"],
+          busy["dirty"]
+          ));
+    check(busy[checked] >= 0.90, $sformatf(
+          "far read channel busy %0.3f below 0.90 on the %s stream", busy[checked], checked));
   endtask
 
 endclass
