@@ -11,6 +11,7 @@ package tb_test_pkg;
   `include "tb_tests_review.svh"
   `include "tb_tests_targets.svh"
   `include "tb_tests_errors.svh"
+  `include "tb_tests_periph.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -106,6 +107,26 @@ package tb_test_pkg;
       end
       "err_reset": begin
         tb_err_reset_test t = new(name, env);
+        test = t;
+      end
+      "marker_traffic": begin
+        tb_marker_traffic_test t = new(name, env);
+        test = t;
+      end
+      "early_evict": begin
+        tb_early_evict_test t = new(name, env);
+        test = t;
+      end
+      "flush_traffic": begin
+        tb_flush_traffic_test t = new(name, env);
+        test = t;
+      end
+      "reset_kinds": begin
+        tb_reset_kinds_test t = new(name, env);
+        test = t;
+      end
+      "batching": begin
+        tb_batching_test t = new(name, env);
         test = t;
       end
       default: test = null;
