@@ -676,6 +676,7 @@ class tb_reset_kinds_test extends tb_periph_test;
           env.far_mem.writes.size()
           ));
     env.apply_reset(hold);
+    far_reads  = env.far_mem.ar_count;
     read_addr  = env.addr_of(90, SETS - 1, 0);
     write_addr = env.addr_of(91, 0, 0);
     void'(env.read(read_addr, 5, hint_top));
@@ -696,7 +697,6 @@ class tb_reset_kinds_test extends tb_periph_test;
       if (first_ready[2] < 0 && env.up_vif.wready) first_ready[2] = since;
     end while ((first_ready[0] < 0 || first_ready[1] < 0 || first_ready[2] < 0) &&
                (env.in_reset || since <= longint'(bound) + 16));
-    far_reads = env.far_mem.ar_count;
     $display("[%0d] first AR, AW and W ready %0d, %0d and %0d cycles after release (bound %0d)",
              env.cycle, first_ready[0], first_ready[1], first_ready[2], bound);
     check(first_ready[0] >= 0 && first_ready[0] <= longint'(bound), $sformatf(
@@ -976,6 +976,19 @@ class tb_batching_test extends tb_periph_test;
           ));
   endtask
 
+  // Give both near channels a row before the first count
+  task warm_up();
+    bit [31:0] value;
+    last_row = '{-1, -1};
+    void'(env.read(env.addr_of(1, 0, 0), 0, 16'h0));
+    env.wait_idle();
+    void'(env.read(env.addr_of(1, 0, 1), 0, 16'h0));
+    env.drain();
+    env.reg_read(12'h018, value);
+    check(value == 32'h8, $sformatf("NEAR_BATCH reads %h after reset", value));
+  endtask
+
+  // Both limits run the same stream from reset, so only the limit differs between them
   task body();
     bit [31:0] value;
     real batched;
@@ -987,20 +1000,26 @@ class tb_batching_test extends tb_periph_test;
     env.near_mem.read_jitter = 10;
     env.far_mem.read_jitter  = 40;
 
-    env.reg_read(12'h018, value);
-    check(value == 32'h8, $sformatf("NEAR_BATCH reads %h after reset", value));
+    warm_up();
     workload("NEAR_BATCH 8", 8, batched);
 
+    phase("reset, then NEAR_BATCH 1");
+    env.apply_reset(4);
+    env.wait_reset_done();
+    env.wait_cycles(settle);
+    warm_up();
     env.reg_write(12'h018, 32'h1);
     env.reg_read(12'h018, value);
     check(value == 32'h1, $sformatf("NEAR_BATCH reads %h after writing 1", value));
-    workload("NEAR_BATCH 1", 16, unbatched);
+    workload("NEAR_BATCH 1", 8, unbatched);
 
+    // Ask for a clear drop so that timing noise alone cannot pass
     phase($sformatf(
           "row switches per 100 near operations: %0.1f batched, %0.1f unbatched", batched, unbatched
           ));
-    check(batched < unbatched, $sformatf(
-          "batching does not lower row switches (%0.1f against %0.1f)", batched, unbatched));
+    check(batched <= 0.9 * unbatched, $sformatf(
+          "batching lowers row switches by less than 10%% (%0.1f against %0.1f)", batched, unbatched
+          ));
     env.reg_write(12'h018, 32'h8);
   endtask
 
