@@ -44,7 +44,8 @@ Traffic and register tests
      - Passes
    * - ``random``
      - 3,000 mixed requests over 4 sets and ``TAGS`` + 6 super-blocks with
-       configuration markers and memory jitter, on five geometries
+       configuration markers and memory jitter, on eight geometries from 64 to 2,048
+       sets with both tag counts and both super-block sizes
      - Everything against the model
      - Passes
    * - ``backpressure``
@@ -57,6 +58,34 @@ Traffic and register tests
      - The APB read starts in the first cycle after reset and ends within 3 cycles, and
        the first read is accepted within ``SETS``/8 + 520 cycles
      - Passes
+   * - ``reset_kinds``
+     - A reset during hits, during misses with fills in flight, during write-backs with
+       their far B outstanding, during a flush walk and during APB marker writes. Before
+       each reset, residents are left in the first and last set and history under keys of
+       the first and last predictor set. A read, a full write and an APB read wait from
+       the first cycle after reset.
+     - AR, AW and W ready from the ports within ``SETS``/8 + 520 cycles, the APB read
+       within 3 cycles, and the first read and write are super-block misses that miss the
+       history table (31 far reads, ``PRED_HITS`` 0). Register reset values after a reset
+       that cut APB transfers and a walk short.
+     - Passes
+   * - ``marker_traffic``
+     - Changes of ``POLICY``, ``THRESH`` and ``DEFAULT_FP_LO``, each written among eight
+       probe requests while other reads, writes and misses stream. The policy probes are
+       32-line misses into sets where LRU_EXPAND and MAX_MIN evict different residents,
+       the threshold probes are hits that reach three used lines, and the footprint
+       probes are misses under empty history.
+     - Every probe accepted before the marker shows the old setting and every probe after
+       it the new one, in its trace, its victims, its tag dump (level, present lines) and
+       a later miss under the probe's key
+     - Passes
+   * - ``early_evict``
+     - A threshold crossing, the case 3 eviction of the same super-block and a miss under
+       its key, back to back, with a read and with a write crossing. Two instances cross
+       on another super-block that shares the key.
+     - The three requests take consecutive orders, and misses under the key right after
+       the eviction and after drain get the eviction vector
+     - Passes
    * - ``illegal``
      - Legal, illegal and exclusive requests on shared IDs, and APB access errors
      - SLVERR answers, per-ID order, PSLVERR on refused register accesses
@@ -64,6 +93,13 @@ Traffic and register tests
    * - ``flush``
      - Flush on a quiet slice, invalidate of dirty lines, and both under traffic
      - Written lines read back equal far memory, invalidated lines are dropped
+     - Passes
+   * - ``flush_traffic``
+     - A flush whose bounds fall in mid-set, an invalidate whose bounds lie one line past a
+       base address and a flush of everything, under reads and writes with no gaps and far
+       B latencies of 300 to 600 cycles. The range registers are rewritten during each walk.
+     - Busy clears only under the rule of Design Review row R5, at most 64 cycles after
+       that rule is met, requests are accepted during the walk, and the interrupt is set
      - Passes
 
 Performance tests
@@ -80,15 +116,34 @@ Performance tests
    * - ``hit_stream``
      - A 16-line super-block in every set, eight hits on an idle slice, then
        back-to-back hits over every set in shuffled order
-     - Idle hit latency and loaded mean latency at most near latency + 8, at least 0.9
-       responses per cycle. The loaded maximum is reported.
-     - Passes
+     - Idle and loaded hit latency, mean and maximum, at most near latency + 8, and at
+       least 0.9 responses per cycle. The highest number of reads awaiting R and of far
+       reads and writes outstanding is reported for both phases.
+     - Passes on 2,048 sets. Fails, listed, on 64 sets, where the loaded maximum is 50
+       cycles.
    * - ``miss_stream``
-     - 1,024 super-block misses with 16-line footprints, then streams that read every
-       footprint line and that evict dirty super-blocks
-     - Far read channel busy at least 0.90 on the first stream. The other two figures
-       are reported.
+     - 1,024 super-block misses with 16-line footprints that read only the demanded line,
+       then 256 misses whose 16 lines are all read under one hint with the reset
+       thresholds, then a read stream of such misses whose victims were made dirty
+       beforehand
+     - Far read channel busy at least 0.90 on the demanded-line stream. All three
+       figures and the occupancy of each stream are reported.
      - Passes
+   * - ``miss_stream_fp``
+     - The streams of ``miss_stream``
+     - Far read channel busy at least 0.90 on the footprint stream
+     - Fails, listed, because the two-step super-block miss decision is not built
+   * - ``miss_stream_dirty``
+     - The streams of ``miss_stream``
+     - Far read channel busy at least 0.90 on the dirty-victim stream
+     - Fails, listed, because the two-step super-block miss decision is not built
+   * - ``batching``
+     - One stream of fills, hits and write-backs over four sets, run from reset with
+       ``NEAR_BATCH`` at its reset value of 8, then after another reset at 1
+     - Row switches per 100 near operations, counted at the near port as consecutive AR,
+       and consecutive AW, to different rows, equal ``ROW_SW_RD`` and ``ROW_SW_WR``, and
+       batching lowers the figure by at least 10%. Data against the model.
+     - Fails, listed, because per-row batching is not built
    * - ``holes``
      - The hole-slot workload of Porgy-LLC Slice Interface on 64 sets
      - ``HOLE_SLOTS`` equals the model at every sample, and the mean is below 10%
@@ -300,6 +355,9 @@ regression when its part lands.
        never has a read and a write of one line outstanding together. ``r4_two_records``
        is run again with forwarding.
      - Write-back buffer forwarding
+   * - ``batching``
+     - In the regression now, and fails until its part is built
+     - Per-row batching on the near port
    * - ``row_batch``
      - Near operations to several rows waiting together. Operations to the open row must
        issue ahead of other rows, within per-slot order, while ``hit_stream`` keeps its
