@@ -16,9 +16,10 @@ failed=0
 known=0
 failures=()
 
-# Return 0 when a run name is listed as a known issue
+# Return 0 when a test, or its run as test:seed, is listed as a known issue
 is_known() {
-  [ -f "$known_file" ] && grep -qE "^$1([[:space:]]|$)" "$known_file"
+  [ -f "$known_file" ] || return 1
+  grep -qE "^$1([[:space:]]|$)" "$known_file" || grep -qE "^${1%%:*}([[:space:]]|$)" "$known_file"
 }
 
 # Record one result from a log whose last summary line must say 0 failed
@@ -114,7 +115,7 @@ run_top() {
     fi
     [[ "$built" == *" $tag:failed "* ]] && continue
     names[n]="$test seed $seed ${defs:-default}"
-    keys[n]=$test
+    keys[n]=$test:$seed
     logfiles[n]=$logs/${test}_${seed}_$tag.log
     cmds[n]="$dir/Vtb_top +test=$test +seed=$seed $args > ${logfiles[n]} 2>&1; echo \$? > ${logfiles[n]}.rc"
     n=$((n + 1))

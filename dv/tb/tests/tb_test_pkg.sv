@@ -12,6 +12,7 @@ package tb_test_pkg;
   `include "tb_tests_targets.svh"
   `include "tb_tests_errors.svh"
   `include "tb_tests_corner.svh"
+  `include "tb_tests_periph.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -25,7 +26,7 @@ package tb_test_pkg;
         tb_hit_stream_test t = new(name, env);
         test = t;
       end
-      "miss_stream": begin
+      "miss_stream", "miss_stream_fp", "miss_stream_dirty": begin
         tb_miss_stream_test t = new(name, env);
         test = t;
       end
@@ -155,6 +156,26 @@ package tb_test_pkg;
       end
       "pipe_s1_bypass": begin
         tb_pipe_bypass_test t = new(name, env);
+        test = t;
+      end
+      "marker_traffic": begin
+        tb_marker_traffic_test t = new(name, env);
+        test = t;
+      end
+      "early_evict": begin
+        tb_early_evict_test t = new(name, env);
+        test = t;
+      end
+      "flush_traffic": begin
+        tb_flush_traffic_test t = new(name, env);
+        test = t;
+      end
+      "reset_kinds": begin
+        tb_reset_kinds_test t = new(name, env);
+        test = t;
+      end
+      "batching": begin
+        tb_batching_test t = new(name, env);
         test = t;
       end
       default: test = null;
