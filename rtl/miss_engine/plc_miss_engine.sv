@@ -25,13 +25,20 @@ module plc_miss_engine
     input  logic        [     MSHRS-1:0] chain_mshr_go_i,
     output logic        [     MSHRS-1:0] chain_mshr_done_o,
     input  logic        [    GROUPS-1:0] grp_live_i,
-    output logic                         wbq_valid_o,
-    output logic        [ SB_ADDR_W-1:0] wbq_sb_o,
-    output logic        [    GROUPS-1:0] wbq_mask_o,
-    input  logic                         wbq_busy_i,
+    input  logic        [    GROUPS-1:0] grp_read_i,
+    output logic                         fwd_query_valid_o,
+    output logic        [ SB_ADDR_W-1:0] fwd_query_sb_o,
+    output logic        [    LINE_W-1:0] fwd_query_line_o,
+    output logic        [    GROUPS-1:0] fwd_query_mask_o,
+    input  logic                         fwd_wait_i,
+    input  logic                         fwd_hit_i,
+    input  logic        [ WBB_IDX_W-1:0] fwd_wbb_i,
+    input  logic        [   GROUP_W-1:0] fwd_group_i,
     input  logic        [   FRB_IDX_W:0] frb_free_i,
     output logic                         far_rd_valid_o,
     output far_rd_req_t                  far_rd_o,
+    output logic                         far_rd_fwd_o,
+    output logic        [ WBB_IDX_W-1:0] far_rd_wbb_o,
     input  logic                         far_rd_ready_i,
     input  logic                         far_fill_valid_i,
     input  far_fill_t                    far_fill_i,
@@ -126,8 +133,6 @@ module plc_miss_engine
   );
 
   // Issue far reads
-  logic [MSHRS-1:0] wb_wait;
-
   plc_mshr_far u_far (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -141,16 +146,23 @@ module plc_miss_engine
       .count_idx_i   (setup_idx),
       .fetch_count_i (fetch_count),
       .grp_live_i    (grp_live_i),
-      .wbq_valid_o   (wbq_valid_o),
-      .wbq_sb_o      (wbq_sb_o),
-      .wbq_mask_o    (wbq_mask_o),
-      .wbq_busy_i    (wbq_busy_i),
+      .grp_read_i    (grp_read_i),
+      .fwd_valid_o   (fwd_query_valid_o),
+      .fwd_sb_o      (fwd_query_sb_o),
+      .fwd_line_o    (fwd_query_line_o),
+      .fwd_mask_o    (fwd_query_mask_o),
+      .fwd_wait_i    (fwd_wait_i),
+      .fwd_hit_i     (fwd_hit_i),
+      .fwd_wbb_i     (fwd_wbb_i),
+      .fwd_group_i   (fwd_group_i),
       .frb_free_i    (frb_free_i),
       .far_rd_valid_o(far_rd_valid_o),
       .far_rd_o      (far_rd_o),
+      .far_rd_fwd_o  (far_rd_fwd_o),
+      .far_rd_wbb_o  (far_rd_wbb_o),
       .far_rd_ready_i(far_rd_ready_i),
       .slice_id_i    (slice_id_i),
-      .wb_wait_o     (wb_wait)
+      .far_forward_o (far_forward_o)
   );
 
   // Park returned fills
@@ -264,7 +276,7 @@ module plc_miss_engine
           busy_q[m] <= 1'b0;
           op_ready_q[m] <= 1'b1;
         end else if (busy_q[m]) begin
-          op_ready_q[m] <= near_idle[m] && go[m] && !wb_wait[m];
+          op_ready_q[m] <= near_idle[m] && go[m];
         end
       end
     end
@@ -278,8 +290,6 @@ module plc_miss_engine
   assign chain_mshr_idx_o = alloc_idx;
   assign chain_set_o = mshr_alloc_i.set;
   assign chain_mshr_done_o = retire;
-
-  assign far_forward_o = 1'b0;
 
   // Check interfaces
   `PLC_ASSERT(a_alloc_stable, mshr_valid_i && !mshr_ready_o |=> mshr_valid_i && $stable

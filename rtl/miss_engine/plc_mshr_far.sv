@@ -20,19 +20,36 @@ module plc_mshr_far
     input  logic        [   MSHR_W-1:0]            count_idx_i,
     input  logic        [  COUNT_W-1:0]            fetch_count_i,
     input  logic        [   GROUPS-1:0]            grp_live_i,
-    output logic                                   wbq_valid_o,
-    output logic        [SB_ADDR_W-1:0]            wbq_sb_o,
-    output logic        [   GROUPS-1:0]            wbq_mask_o,
-    input  logic                                   wbq_busy_i,
+    input  logic        [   GROUPS-1:0]            grp_read_i,
+    output logic                                   fwd_valid_o,
+    output logic        [SB_ADDR_W-1:0]            fwd_sb_o,
+    output logic        [   LINE_W-1:0]            fwd_line_o,
+    output logic        [   GROUPS-1:0]            fwd_mask_o,
+    input  logic                                   fwd_wait_i,
+    input  logic                                   fwd_hit_i,
+    input  logic        [WBB_IDX_W-1:0]            fwd_wbb_i,
+    input  logic        [  GROUP_W-1:0]            fwd_group_i,
     input  logic        [  FRB_IDX_W:0]            frb_free_i,
     output logic                                   far_rd_valid_o,
     output far_rd_req_t                            far_rd_o,
+    output logic                                   far_rd_fwd_o,
+    output logic        [WBB_IDX_W-1:0]            far_rd_wbb_o,
     input  logic                                   far_rd_ready_i,
     input  logic        [  SLICE_W-1:0]            slice_id_i,
-    output logic        [    MSHRS-1:0]            wb_wait_o
+    output logic                                   far_forward_o
 );
 
   localparam int unsigned CREDIT_W = FRB_IDX_W + 2;
+  // Query register, two match stages and the result
+  localparam int unsigned LOOK_STAGES = 4;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+
+  typedef struct packed {
+    far_rd_req_t req;
+    logic forward;
+    logic [WBB_IDX_W-1:0] wbb;
+  } queue_entry_t;
 
   function automatic logic [MSHRS-1:0] oldest(input logic [MSHRS-1:0] candidates,
                                               input logic [MSHRS-1:0][MSHRS-1:0] older);
@@ -54,11 +71,12 @@ module plc_mshr_far
 
   logic [MSHRS-1:0] reserved_q;
   logic [MSHRS-1:0] counted_q;
-  logic [MSHRS-1:0] wb_wait_q;
   logic [MSHRS-1:0] demand_q;
   logic [MSHRS-1:0][COUNT_W-1:0] left_q;
   logic [MSHRS-1:0][COUNT_W-1:0] credit_q;
   line_vec_t [MSHRS-1:0] remaining_q;
+  line_vec_t [MSHRS-1:0] blocked_q;
+  logic [MSHRS-1:0][GROUPS-1:0] wait_group_q;
   logic [MSHRS-1:0][GROUPS-1:0] snapshot_q;
   logic [FRB_IDX_W:0] unissued_q;
 
@@ -84,13 +102,12 @@ module plc_mshr_far
   logic [MSHRS-1:0] has_credit;
   logic [MSHRS-1:0] issue_pick;
   logic [MSHR_W-1:0] issue_idx;
+  logic issue_room;
   logic issue_load;
   logic issue_demand;
   line_vec_t issue_vec;
   logic [LINE_W-1:0] lowest_line;
   logic [LINE_W-1:0] issue_line;
-  logic far_valid_q;
-  logic far_fire;
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
@@ -104,9 +121,9 @@ module plc_mshr_far
     end
   end
 
-  assign issue_pick = oldest(live_i & has_credit & ~wb_wait_q & has_read, older_i);
+  assign issue_pick = oldest(live_i & has_credit & has_read, older_i);
   assign issue_idx = encode(issue_pick);
-  assign issue_load = |issue_pick && (!far_valid_q || far_rd_ready_i);
+  assign issue_load = |issue_pick && issue_room;
   assign issue_demand = demand_q[issue_idx];
   assign issue_vec = remaining_q[issue_idx];
 
@@ -118,128 +135,174 @@ module plc_mshr_far
   end
 
   assign issue_line = issue_demand ? op_i[issue_idx].line : lowest_line;
-  assign far_fire   = far_valid_q && far_rd_ready_i;
 
-  // Register the far read
+  // Look the line up among the victim records older than the MSHR
+  logic [LOOK_STAGES-1:0] look_valid_q;
+  logic [MSHR_W-1:0] look_mshr_q[LOOK_STAGES];
+  logic [LINE_W-1:0] look_line_q[LOOK_STAGES];
+  logic [SB_ADDR_W-1:0] query_sb_q;
+  logic [GROUPS-1:0] query_mask_q;
+  logic [MSHR_W-1:0] result_mshr;
+  logic [LINE_W-1:0] result_line;
+  logic result_wait;
+  logic result_block;
+  logic result_push;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      far_valid_q <= 1'b0;
-    end else if (!far_valid_q || far_rd_ready_i) begin
-      far_valid_q <= |issue_pick;
-    end
+    if (!rst_ni) look_valid_q <= '0;
+    else look_valid_q <= {look_valid_q[LOOK_STAGES-2:0], issue_load};
   end
 
   always_ff @(posedge clk_i) begin
     if (issue_load) begin
-      far_rd_o.line_addr <= {op_i[issue_idx].tag, op_i[issue_idx].set, slice_id_i, issue_line};
-      far_rd_o.mshr <= issue_idx;
-      far_rd_o.line <= issue_line;
+      look_mshr_q[0] <= issue_idx;
+      look_line_q[0] <= issue_line;
+      query_sb_q <= {op_i[issue_idx].tag, op_i[issue_idx].set};
+      query_mask_q <= snapshot_q[issue_idx] & grp_live_i;
+    end
+    for (int s = 1; s < LOOK_STAGES; s++) begin
+      look_mshr_q[s] <= look_mshr_q[s-1];
+      look_line_q[s] <= look_line_q[s-1];
     end
   end
 
-  assign far_rd_valid_o = far_valid_q;
+  assign fwd_valid_o = look_valid_q[0];
+  assign fwd_sb_o = query_sb_q;
+  assign fwd_line_o = look_line_q[0];
+  assign fwd_mask_o = query_mask_q;
 
-  // Ask the write-back engine about one waiting MSHR per cycle
-  logic [MSHR_W-1:0] query_ptr_q;
-  logic query_valid_q;
-  logic [MSHR_W-1:0] query_idx_q;
-  logic [SB_ADDR_W-1:0] query_sb_q;
-  logic [GROUPS-1:0] query_mask_q;
-  logic [MSHRS-1:0] waiting;
-  logic query_found;
-  logic [MSHR_W-1:0] query_pick;
-  logic query_clear;
+  // Act on the result
+  // A line whose record has not read it out yet waits for that group's read-out, then looks
+  // up again. A group that ended or finished meanwhile sends the line straight back.
+  assign result_mshr = look_mshr_q[LOOK_STAGES-1];
+  assign result_line = look_line_q[LOOK_STAGES-1];
+  assign result_wait = look_valid_q[LOOK_STAGES-1] && fwd_wait_i;
+  assign result_block = result_wait && grp_live_i[fwd_group_i] && !grp_read_i[fwd_group_i];
+  assign result_push = look_valid_q[LOOK_STAGES-1] && !fwd_wait_i;
 
-  assign waiting = live_i & wb_wait_q;
+  // Queue far reads and forwards in order
+  queue_entry_t queue_q[QUEUE_DEPTH];
+  logic [QUEUE_W-1:0] queue_head_q;
+  logic [QUEUE_W-1:0] queue_tail_q;
+  logic [QUEUE_W:0] queue_count_q;
+  logic [QUEUE_W:0] inflight;
+  logic far_fire;
 
   always_comb begin
-    query_found = 1'b0;
-    query_pick  = '0;
-    for (int i = 0; i < MSHRS; i++) begin
-      logic [MSHR_W-1:0] idx;
-      idx = query_ptr_q + MSHR_W'(i);
-      if (!query_found && waiting[idx]) begin
-        query_found = 1'b1;
-        query_pick  = idx;
+    inflight = queue_count_q;
+    for (int s = 0; s < LOOK_STAGES; s++) inflight += (QUEUE_W + 1)'(look_valid_q[s]);
+  end
+
+  assign issue_room = inflight < (QUEUE_W + 1)'(QUEUE_DEPTH);
+  assign far_rd_valid_o = queue_count_q != '0;
+  assign far_fire = far_rd_valid_o && far_rd_ready_i;
+  assign far_rd_o = queue_q[queue_head_q].req;
+  assign far_rd_fwd_o = queue_q[queue_head_q].forward;
+  assign far_rd_wbb_o = queue_q[queue_head_q].wbb;
+  assign far_forward_o = far_fire && far_rd_fwd_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (result_push) queue_tail_q <= queue_tail_q + QUEUE_W'(1);
+      if (far_fire) queue_head_q <= queue_head_q + QUEUE_W'(1);
+      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(result_push) - (QUEUE_W + 1)'(far_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_push) begin
+      queue_q[queue_tail_q] <= '{
+          req: '{
+              line_addr: {op_i[result_mshr].tag, op_i[result_mshr].set, slice_id_i, result_line},
+              mshr: result_mshr,
+              line: result_line
+          },
+          forward: fwd_hit_i,
+          wbb: fwd_wbb_i
+      };
+    end
+  end
+
+  // Update per-MSHR state
+  logic [MSHRS-1:0] wake;
+  line_vec_t [MSHRS-1:0] remaining_next;
+  line_vec_t [MSHRS-1:0] blocked_next;
+  logic [MSHRS-1:0][GROUPS-1:0] wait_group_next;
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      wake[m] = (wait_group_q[m] & (~grp_live_i | grp_read_i)) != '0;
+      remaining_next[m] = remaining_q[m];
+      blocked_next[m] = blocked_q[m];
+      wait_group_next[m] = wait_group_q[m];
+      if (wake[m]) begin
+        remaining_next[m] |= blocked_q[m];
+        blocked_next[m] = '0;
+        wait_group_next[m] = '0;
+      end
+      if (result_wait && result_mshr == MSHR_W'(m)) begin
+        if (result_block) begin
+          blocked_next[m][result_line] = 1'b1;
+          wait_group_next[m][fwd_group_i] = 1'b1;
+        end else begin
+          remaining_next[m][result_line] = 1'b1;
+        end
+      end
+      if (issue_load && !issue_demand && issue_idx == MSHR_W'(m)) begin
+        remaining_next[m][issue_line] = 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      query_valid_q <= 1'b0;
-      query_ptr_q   <= '0;
-    end else begin
-      query_valid_q <= query_found;
-      if (query_found) query_ptr_q <= query_pick + MSHR_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (query_found) begin
-      query_idx_q  <= query_pick;
-      query_sb_q   <= {op_i[query_pick].tag, op_i[query_pick].set};
-      query_mask_q <= snapshot_q[query_pick] & grp_live_i;
-    end
-  end
-
-  assign wbq_valid_o = query_valid_q && waiting[query_idx_q];
-  assign wbq_sb_o = query_sb_q;
-  assign wbq_mask_o = query_mask_q & grp_live_i;
-  assign query_clear = wbq_valid_o && !wbq_busy_i;
-
-  // Hold the whole operation, not only its far reads, so that a full write that needs no
-  // far read still cannot start a second write-back of a line before the first is done.
-  assign wb_wait_o = waiting;
-
-  // Update per-MSHR state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       reserved_q <= '0;
       counted_q <= '0;
-      wb_wait_q <= '0;
       demand_q <= '0;
       remaining_q <= '0;
+      blocked_q <= '0;
+      wait_group_q <= '0;
       snapshot_q <= '0;
     end else begin
       // Drop retired groups from the snapshot
       for (int m = 0; m < MSHRS; m++) begin
         snapshot_q[m] <= snapshot_q[m] & grp_live_i;
-        if ((snapshot_q[m] & grp_live_i) == '0) wb_wait_q[m] <= 1'b0;
       end
-      if (query_clear) wb_wait_q[query_idx_q] <= 1'b0;
+      remaining_q <= remaining_next;
+      blocked_q <= blocked_next;
+      wait_group_q <= wait_group_next;
 
       if (count_valid_i) counted_q[count_idx_i] <= 1'b1;
       if (reserve_last) reserved_q <= reserved_q | reserve_pick;
-
-      if (issue_load) begin
-        if (issue_demand) begin
-          demand_q[issue_idx] <= 1'b0;
-        end else begin
-          remaining_q[issue_idx][issue_line] <= 1'b0;
-        end
-      end
+      if (issue_load && issue_demand) demand_q[issue_idx] <= 1'b0;
 
       // Snapshot the groups older than this MSHR
       if (alloc_i) begin
         reserved_q[alloc_idx_i] <= 1'b0;
         counted_q[alloc_idx_i] <= 1'b0;
         snapshot_q[alloc_idx_i] <= grp_live_i;
-        wb_wait_q[alloc_idx_i] <= |grp_live_i;
         demand_q[alloc_idx_i] <= alloc_op_i.fetch[alloc_op_i.line];
         remaining_q[alloc_idx_i] <= alloc_op_i.fetch & ~(line_vec_t'(1) << alloc_op_i.line);
+        blocked_q[alloc_idx_i] <= '0;
+        wait_group_q[alloc_idx_i] <= '0;
       end
     end
   end
 
   // Count entries left to reserve and reserved entries not yet issued
+  // A line sent back by its look-up returns its credit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_q   <= '0;
       credit_q <= '0;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
-        credit_q[m] <= credit_q[m] + COUNT_W'(reserve_take && reserve_idx == MSHR_W'(m)) -
+        credit_q[m] <= credit_q[m] + COUNT_W'(reserve_take && reserve_idx == MSHR_W'(m)) +
+            COUNT_W'(result_wait && result_mshr == MSHR_W'(m)) -
             COUNT_W'(issue_load && issue_idx == MSHR_W'(m));
       end
       if (reserve_take) left_q[reserve_idx] <= left_q[reserve_idx] - COUNT_W'(1);
@@ -256,14 +319,21 @@ module plc_mshr_far
     end
   end
 
-  // Check handshakes and credits
+  // Check handshakes, credits and look-ups
   `PLC_ASSERT(a_far_stable, far_rd_valid_o && !far_rd_ready_i |=> far_rd_valid_o && $stable
-                            (far_rd_o))
+                            ({far_rd_o, far_rd_fwd_o, far_rd_wbb_o}))
   `PLC_ASSERT(a_far_reserved, far_fire |-> unissued_q != '0)
   `PLC_ASSERT(a_far_credit, unissued_q <= (FRB_IDX_W + 1)'(FRB_ENTRIES))
   `PLC_ASSERT(a_issue_reserved, issue_load |-> credit_q[issue_idx] != '0 && live_i[issue_idx])
   `PLC_ASSERT(a_reserve_one, $onehot0(reserve_pick))
   `PLC_ASSERT(a_credit_at_alloc, alloc_i |-> credit_q[alloc_idx_i] == '0)
   `PLC_ASSERT(a_alloc_free, alloc_i |-> !live_i[alloc_idx_i])
+  `PLC_ASSERT(a_alloc_unblocked, alloc_i |-> blocked_q[alloc_idx_i] == '0)
+  `PLC_ASSERT(a_queue_room, result_push |-> queue_count_q < (QUEUE_W + 1)'(QUEUE_DEPTH) || far_fire)
+  `PLC_ASSERT(a_result_kind, !(fwd_wait_i && fwd_hit_i))
+  // A record decided after the MSHR is never used, because it can only evict the MSHR's own
+  // allocation
+  `PLC_ASSERT(a_record_older, look_valid_q[LOOK_STAGES-1] && (fwd_wait_i || fwd_hit_i) |->
+              snapshot_q[result_mshr][fwd_group_i])
 
 endmodule

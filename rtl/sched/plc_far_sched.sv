@@ -45,6 +45,8 @@ module plc_far_sched
     // Far reads
     input  logic                        rd_valid_i,
     input  far_rd_req_t                 rd_req_i,
+    input  logic                        rd_fwd_i,
+    input  logic        [WBB_IDX_W-1:0] rd_wbb_i,
     output logic                        rd_ready_o,
     output logic        [  FRB_IDX_W:0] frb_free_o,
     output logic                        fill_valid_o,
@@ -59,7 +61,10 @@ module plc_far_sched
     output logic                        wr_ready_o,
     output logic                        wbb_rd_en_o,
     output logic        [WBB_IDX_W-1:0] wbb_rd_idx_o,
+    output logic                        wbb_rd_fwd_o,
     input  logic        [   DATA_W-1:0] wbb_rd_data_i,
+    output logic        [WBB_IDX_W-1:0] fwd_wbb_o,
+    input  logic                        fwd_filled_i,
     output logic                        b_valid_o,
     output logic        [WBB_IDX_W-1:0] b_idx_o,
     output logic                        b_err_o,
@@ -69,12 +74,21 @@ module plc_far_sched
 );
 
   localparam int unsigned WDATA_DEPTH = 2;
+  localparam int unsigned COPY_DEPTH = 4;
+  localparam int unsigned COPY_W = $clog2(COPY_DEPTH);
 
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [MSHR_W-1:0] mshr;
     logic [LINE_W-1:0] line;
   } rd_info_t;
+
+  typedef struct packed {
+    logic [FRB_IDX_W-1:0] frb;
+    logic [WBB_IDX_W-1:0] wbb;
+    logic [MSHR_W-1:0] mshr;
+    logic [LINE_W-1:0] line;
+  } copy_t;
 
   // Response ports open one cycle after reset
   logic resp_ready_q;
@@ -95,9 +109,15 @@ module plc_far_sched
   logic [FRB_IDX_W:0] free_count_q;
   logic ar_valid_q;
   logic rd_take;
+  logic ar_take;
+  logic copy_push;
+  logic copy_room;
 
-  assign rd_ready_o = pick_ok_q && (!ar_valid_q || m_far_arready_i);
+  // A forwarded read takes an FRB entry and a copy slot instead of the AR channel
+  assign rd_ready_o = pick_ok_q && (rd_fwd_i ? copy_room : (!ar_valid_q || m_far_arready_i));
   assign rd_take = rd_valid_i && rd_ready_o;
+  assign ar_take = rd_take && !rd_fwd_i;
+  assign copy_push = rd_take && rd_fwd_i;
   assign frb_free_o = free_count_q;
 
   assign frb_free_keep = ~frb_busy_q;
@@ -143,12 +163,12 @@ module plc_far_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) ar_valid_q <= 1'b0;
-    else if (rd_take) ar_valid_q <= 1'b1;
+    else if (ar_take) ar_valid_q <= 1'b1;
     else if (m_far_arready_i) ar_valid_q <= 1'b0;
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_take) begin
+    if (ar_take) begin
       ar_id_q   <= pick_q;
       ar_line_q <= rd_req_i.line_addr;
     end
@@ -179,7 +199,7 @@ module plc_far_sched
       .DEPTH(FRB_ENTRIES)
   ) u_rd_info (
       .clk_i    (clk_i),
-      .wr_en_i  (rd_take),
+      .wr_en_i  (ar_take),
       .wr_addr_i(pick_q),
       .wr_data_i(rd_info_t'{rd_req_i.line_addr, rd_req_i.mshr, rd_req_i.line}),
       .rd_en_i  (r_take),
@@ -187,14 +207,77 @@ module plc_far_sched
       .rd_data_o(r_info)
   );
 
+  // Copy forwarded lines from the WBB
+  // A copy reads the WBB in a cycle without far write data and writes the FRB in a cycle
+  // without far R data. Its data waits in a register while R beats keep the write port.
+  copy_t copy_q[COPY_DEPTH];
+  logic [COPY_W-1:0] copy_head_q;
+  logic [COPY_W-1:0] copy_tail_q;
+  logic [COPY_W:0] copy_count_q;
+  logic copy_rd;
+  logic copy_rd_q;
+  logic copy_held_q;
+  logic copy_wr;
+  logic copy_fill_q;
+  far_fill_t copy_cur_q;
+  far_fill_t copy_done_q;
+  logic [DATA_W-1:0] copy_data_q;
+  logic wr_take;
+  logic frb_wr_en;
+  logic [FRB_IDX_W-1:0] frb_wr_idx;
+  logic [DATA_W-1:0] frb_wr_data;
+
+  assign copy_room = copy_count_q < (COPY_W + 1)'(COPY_DEPTH);
+  assign fwd_wbb_o = copy_q[copy_head_q].wbb;
+  assign copy_rd = copy_count_q != '0 && fwd_filled_i && !wr_take && !copy_held_q &&
+      (!copy_rd_q || !r_take);
+  assign copy_wr = (copy_rd_q || copy_held_q) && !r_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_head_q  <= '0;
+      copy_tail_q  <= '0;
+      copy_count_q <= '0;
+      copy_rd_q    <= 1'b0;
+      copy_held_q  <= 1'b0;
+      copy_fill_q  <= 1'b0;
+    end else begin
+      if (copy_push) copy_tail_q <= copy_tail_q + COPY_W'(1);
+      if (copy_rd) copy_head_q <= copy_head_q + COPY_W'(1);
+      copy_count_q <= copy_count_q + (COPY_W + 1)'(copy_push) - (COPY_W + 1)'(copy_rd);
+      copy_rd_q <= copy_rd;
+      if (copy_rd_q && r_take) copy_held_q <= 1'b1;
+      else if (copy_wr) copy_held_q <= 1'b0;
+      copy_fill_q <= copy_wr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_push) copy_q[copy_tail_q] <= '{pick_q, rd_wbb_i, rd_req_i.mshr, rd_req_i.line};
+    if (copy_rd) begin
+      copy_cur_q <= '{
+          mshr: copy_q[copy_head_q].mshr,
+          line: copy_q[copy_head_q].line,
+          frb: copy_q[copy_head_q].frb,
+          error: 1'b0
+      };
+    end
+    if (copy_rd_q && r_take) copy_data_q <= wbb_rd_data_i;
+    if (copy_wr) copy_done_q <= copy_cur_q;
+  end
+
+  assign frb_wr_en = r_take || copy_wr;
+  assign frb_wr_idx = r_take ? r_id : copy_cur_q.frb;
+  assign frb_wr_data = r_take ? m_far_rdata_i : copy_held_q ? copy_data_q : wbb_rd_data_i;
+
   plc_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(FRB_ENTRIES)
   ) u_frb (
       .clk_i    (clk_i),
-      .wr_en_i  (r_take),
-      .wr_addr_i(r_id),
-      .wr_data_i(m_far_rdata_i),
+      .wr_en_i  (frb_wr_en),
+      .wr_addr_i(frb_wr_idx),
+      .wr_data_i(frb_wr_data),
       .rd_en_i  (frb_rd_en_i),
       .rd_addr_i(frb_rd_idx_i),
       .rd_data_o(frb_rd_data_o)
@@ -213,12 +296,13 @@ module plc_far_sched
   end
 
   // Report the fill once its data is written
-  assign fill_valid_o = r_take_q;
-  assign fill_o = '{mshr: r_info.mshr, line: r_info.line, frb: r_id_q, error: r_err_q};
+  // A copied line reports like an OKAY R beat.
+  assign fill_valid_o = r_take_q || copy_fill_q;
+  assign fill_o = r_take_q ?
+      far_fill_t'{mshr: r_info.mshr, line: r_info.line, frb: r_id_q, error: r_err_q} : copy_done_q;
 
   // Write path
   logic aw_valid_q;
-  logic wr_take;
   logic src_valid_q;
   logic [DATA_W-1:0] wdata_q[WDATA_DEPTH];
   logic w_head_q, w_tail_q;
@@ -233,8 +317,9 @@ module plc_far_sched
   assign wr_ready_o = (!aw_valid_q || m_far_awready_i) && (w_used < 2'(WDATA_DEPTH));
   assign wr_take = wr_valid_i && wr_ready_o;
 
-  assign wbb_rd_en_o = wr_take;
-  assign wbb_rd_idx_o = wr_req_i.wbb;
+  assign wbb_rd_en_o = wr_take || copy_rd;
+  assign wbb_rd_idx_o = wr_take ? wr_req_i.wbb : fwd_wbb_o;
+  assign wbb_rd_fwd_o = copy_rd;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,5 +431,8 @@ module plc_far_sched
   `PLC_ASSERT(a_free_count, 32'(free_count_q) == FRB_ENTRIES - $countones(frb_busy_q))
   `PLC_ASSERT(a_r_single_beat, m_far_rvalid_i |-> m_far_rlast_i)
   `PLC_ASSERT(a_wdata_overflow, src_valid_q |-> w_count_q < 2'(WDATA_DEPTH) || w_pop)
+  `PLC_ASSERT(a_copy_frb_busy, copy_wr |-> frb_busy_q[copy_cur_q.frb])
+  `PLC_ASSERT(a_copy_one_held, !(copy_rd_q && copy_held_q))
+  `PLC_ASSERT(a_copy_room, copy_push |-> copy_room)
 
 endmodule

@@ -219,13 +219,20 @@ module plc_slice
   logic [MSHRS-1:0] chain_mshr_go;
   logic [MSHRS-1:0] chain_mshr_done;
   logic [GROUPS-1:0] grp_live;
-  logic wbq_valid;
-  logic [SB_ADDR_W-1:0] wbq_sb;
-  logic [GROUPS-1:0] wbq_mask;
-  logic wbq_busy;
+  logic [GROUPS-1:0] grp_read;
+  logic fwd_query_valid;
+  logic [SB_ADDR_W-1:0] fwd_query_sb;
+  logic [LINE_W-1:0] fwd_query_line;
+  logic [GROUPS-1:0] fwd_query_mask;
+  logic fwd_wait;
+  logic fwd_hit;
+  logic [WBB_IDX_W-1:0] fwd_wbb;
+  logic [GROUP_W-1:0] fwd_group;
   logic [FRB_IDX_W:0] frb_free;
   logic far_rd_valid;
   far_rd_req_t far_rd;
+  logic far_rd_fwd;
+  logic [WBB_IDX_W-1:0] far_rd_wbb;
   logic far_rd_ready;
   logic far_fill_valid;
   far_fill_t far_fill;
@@ -263,7 +270,10 @@ module plc_slice
   logic far_wr_ready;
   logic wbb_rd_en;
   logic [WBB_IDX_W-1:0] wbb_rd_idx;
+  logic wbb_rd_fwd;
   logic [DATA_W-1:0] wbb_rd_data;
+  logic [WBB_IDX_W-1:0] copy_wbb;
+  logic copy_filled;
   logic far_b_valid;
   logic [WBB_IDX_W-1:0] far_b_idx;
   logic far_b_err;
@@ -454,13 +464,20 @@ module plc_slice
       .chain_mshr_go_i    (chain_mshr_go),
       .chain_mshr_done_o  (chain_mshr_done),
       .grp_live_i         (grp_live),
-      .wbq_valid_o        (wbq_valid),
-      .wbq_sb_o           (wbq_sb),
-      .wbq_mask_o         (wbq_mask),
-      .wbq_busy_i         (wbq_busy),
+      .grp_read_i         (grp_read),
+      .fwd_query_valid_o  (fwd_query_valid),
+      .fwd_query_sb_o     (fwd_query_sb),
+      .fwd_query_line_o   (fwd_query_line),
+      .fwd_query_mask_o   (fwd_query_mask),
+      .fwd_wait_i         (fwd_wait),
+      .fwd_hit_i          (fwd_hit),
+      .fwd_wbb_i          (fwd_wbb),
+      .fwd_group_i        (fwd_group),
       .frb_free_i         (frb_free),
       .far_rd_valid_o     (far_rd_valid),
       .far_rd_o           (far_rd),
+      .far_rd_fwd_o       (far_rd_fwd),
+      .far_rd_wbb_o       (far_rd_wbb),
       .far_rd_ready_i     (far_rd_ready),
       .far_fill_valid_i   (far_fill_valid),
       .far_fill_i         (far_fill),
@@ -527,10 +544,17 @@ module plc_slice
       .chain_grp_go_i   (chain_grp_go),
       .chain_grp_done_o (chain_grp_done),
       .grp_live_o       (grp_live),
-      .wbq_valid_i      (wbq_valid),
-      .wbq_sb_i         (wbq_sb),
-      .wbq_mask_i       (wbq_mask),
-      .wbq_busy_o       (wbq_busy),
+      .grp_read_o       (grp_read),
+      .fwd_query_valid_i(fwd_query_valid),
+      .fwd_query_sb_i   (fwd_query_sb),
+      .fwd_query_line_i (fwd_query_line),
+      .fwd_query_mask_i (fwd_query_mask),
+      .fwd_wait_o       (fwd_wait),
+      .fwd_hit_o        (fwd_hit),
+      .fwd_wbb_o        (fwd_wbb),
+      .fwd_group_o      (fwd_group),
+      .fwd_check_idx_i  (copy_wbb),
+      .fwd_filled_o     (copy_filled),
       .near_valid_o     (wbr_valid),
       .near_req_o       (wbr_req),
       .near_ready_i     (wbr_ready),
@@ -542,6 +566,7 @@ module plc_slice
       .far_wr_ready_i   (far_wr_ready),
       .wbb_rd_en_i      (wbb_rd_en),
       .wbb_rd_idx_i     (wbb_rd_idx),
+      .wbb_rd_fwd_i     (wbb_rd_fwd),
       .wbb_rd_data_o    (wbb_rd_data),
       .far_b_valid_i    (far_b_valid),
       .far_b_idx_i      (far_b_idx),
@@ -657,6 +682,8 @@ module plc_slice
       .m_far_rready_o (m_far_rready_o),
       .rd_valid_i     (far_rd_valid),
       .rd_req_i       (far_rd),
+      .rd_fwd_i       (far_rd_fwd),
+      .rd_wbb_i       (far_rd_wbb),
       .rd_ready_o     (far_rd_ready),
       .frb_free_o     (frb_free),
       .fill_valid_o   (far_fill_valid),
@@ -669,7 +696,10 @@ module plc_slice
       .wr_ready_o     (far_wr_ready),
       .wbb_rd_en_o    (wbb_rd_en),
       .wbb_rd_idx_o   (wbb_rd_idx),
+      .wbb_rd_fwd_o   (wbb_rd_fwd),
       .wbb_rd_data_i  (wbb_rd_data),
+      .fwd_wbb_o      (copy_wbb),
+      .fwd_filled_i   (copy_filled),
       .b_valid_o      (far_b_valid),
       .b_idx_o        (far_b_idx),
       .b_err_o        (far_b_err),

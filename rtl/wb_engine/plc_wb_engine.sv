@@ -18,10 +18,19 @@ module plc_wb_engine
     input  logic          [   GROUPS-1:0] chain_grp_go_i,
     output logic          [   GROUPS-1:0] chain_grp_done_o,
     output logic          [   GROUPS-1:0] grp_live_o,
-    input  logic                          wbq_valid_i,
-    input  logic          [SB_ADDR_W-1:0] wbq_sb_i,
-    input  logic          [   GROUPS-1:0] wbq_mask_i,
-    output logic                          wbq_busy_o,
+    output logic          [   GROUPS-1:0] grp_read_o,
+
+    // Far read look-ups
+    input  logic                          fwd_query_valid_i,
+    input  logic          [SB_ADDR_W-1:0] fwd_query_sb_i,
+    input  logic          [   LINE_W-1:0] fwd_query_line_i,
+    input  logic          [   GROUPS-1:0] fwd_query_mask_i,
+    output logic                          fwd_wait_o,
+    output logic                          fwd_hit_o,
+    output logic          [WBB_IDX_W-1:0] fwd_wbb_o,
+    output logic          [  GROUP_W-1:0] fwd_group_o,
+    input  logic          [WBB_IDX_W-1:0] fwd_check_idx_i,
+    output logic                          fwd_filled_o,
 
     // Read-outs into the WBB
     output logic                      near_valid_o,
@@ -37,6 +46,7 @@ module plc_wb_engine
     input  logic                        far_wr_ready_i,
     input  logic                        wbb_rd_en_i,
     input  logic        [WBB_IDX_W-1:0] wbb_rd_idx_i,
+    input  logic                        wbb_rd_fwd_i,
     output logic        [   DATA_W-1:0] wbb_rd_data_o,
     input  logic                        far_b_valid_i,
     input  logic        [WBB_IDX_W-1:0] far_b_idx_i,
@@ -49,6 +59,8 @@ module plc_wb_engine
 
   localparam int unsigned VICTIM_W = SLOT_W + 2 * SB_LINES;
   localparam int unsigned PENDING_W = $clog2(TAGS * SB_LINES + 1);
+  // Forwards in flight sit in the look-up result, the miss engine queue or the far scheduler
+  localparam int unsigned PIN_W = 4;
 
   typedef struct packed {
     logic [SLOT_W-1:0] start;
@@ -73,9 +85,9 @@ module plc_wb_engine
   // Group slots
   logic [GROUPS-1:0] live_q;
   logic [GROUPS-1:0] readout_done_q;
-  logic [SET_W-1:0] group_set_q[GROUPS];
+  logic [GROUPS-1:0][SET_W-1:0] group_set_q;
   logic [GROUPS-1:0][TAGS-1:0] dirty_victim_q;
-  logic [TAG_W-1:0] victim_tag_q[GROUPS][TAGS];
+  logic [GROUPS-1:0][TAGS-1:0][TAG_W-1:0] victim_tag_q;
   logic [PENDING_W-1:0] pending_q[GROUPS];
   logic free_found;
   logic [GROUP_W-1:0] free_group;
@@ -97,11 +109,24 @@ module plc_wb_engine
   assign group_take = group_valid_i && free_found;
   assign chain_grp_alloc_o = group_take;
   assign grp_live_o = live_q;
+  assign grp_read_o = live_q & readout_done_q;
 
   always_ff @(posedge clk_i) begin
     if (group_take) begin
       group_set_q[free_group] <= group_i.set;
       for (int t = 0; t < TAGS; t++) victim_tag_q[free_group][t] <= group_i.victim[t].tag;
+    end
+  end
+
+  // Track group age, with bit h of row g set when group h is older than group g
+  logic [GROUPS-1:0][GROUPS-1:0] older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (group_take) begin
+      for (int g = 0; g < GROUPS; g++) older_q[g][free_group] <= 1'b0;
+      older_q[free_group] <= live_q;
     end
   end
 
@@ -152,6 +177,7 @@ module plc_wb_engine
   scan_state_e state_q;
   logic [TAGS-1:0] victims_left_q;
   logic [WAY_W-1:0] victim_q;
+  logic [TAG_W-1:0] victim_tag_cur_q;
   logic [SLOT_W-1:0] start_q;
   line_vec_t present_q;
   line_vec_t todo_q;
@@ -222,9 +248,14 @@ module plc_wb_engine
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (state_q == SCAN_LOAD) victim_tag_cur_q <= victim_tag_q[active_group_q][victim_q];
+  end
+
   // Stage B: lines below the one read out
   logic [GROUP_W-1:0] b_group_q;
   logic [WAY_W-1:0] b_victim_q;
+  logic [TAG_W-1:0] b_tag_q;
   logic [LINE_W-1:0] b_line_q;
   logic [SLOT_W-1:0] b_start_q;
   line_vec_t b_below_q;
@@ -240,6 +271,7 @@ module plc_wb_engine
     if (stage_b_take) begin
       b_group_q  <= active_group_q;
       b_victim_q <= victim_q;
+      b_tag_q    <= victim_tag_cur_q;
       b_line_q   <= lowest_line;
       b_start_q  <= start_q;
       b_below_q  <= present_q & (lowest - 1'b1);
@@ -300,17 +332,43 @@ module plc_wb_engine
 
   assign near_valid_o = stage_c_valid_q;
 
+  // Victim records, each with the dirty lines it has not yet written back
+  line_vec_t [GROUPS-1:0][TAGS-1:0] record_lines_q;
+  entry_info_t [WBB_ENTRIES-1:0] entry_info_q;
+  entry_info_t b_info;
+
+  assign b_info = entry_info_q[far_b_idx_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_lines_q <= '0;
+    end else begin
+      if (far_b_valid_i) record_lines_q[b_info.group][b_info.victim][b_info.line] <= 1'b0;
+      if (group_take) begin
+        for (int t = 0; t < TAGS; t++) begin
+          record_lines_q[free_group][t] <= group_i.mask[t] ? group_i.victim[t].dirty : '0;
+        end
+      end
+    end
+  end
+
   // WBB entry tracking
-  entry_info_t entry_info_q[WBB_ENTRIES];
   logic [WBB_ENTRIES-1:0] filled_q;
   logic [WBB_ENTRIES-1:0] issued_q;
+  logic [WBB_ENTRIES-1:0] b_done_q;
+  logic [WBB_ENTRIES-1:0] blocked_q;
+  logic [WBB_ENTRIES-1:0] succ_valid_q;
+  logic [WBB_ENTRIES-1:0][WBB_IDX_W-1:0] succ_q;
+  logic [WBB_ENTRIES-1:0][PIN_W-1:0] pin_q;
+  logic [WBB_ENTRIES-1:0] entry_open;
   logic [WBB_ENTRIES-1:0] sendable;
   logic send_found;
   logic [WBB_IDX_W-1:0] send_idx;
   logic far_load;
   entry_info_t send_info;
 
-  assign sendable = filled_q & ~issued_q;
+  assign entry_open = wbb_busy_q & ~b_done_q;
+  assign sendable = filled_q & ~issued_q & ~blocked_q;
 
   always_comb begin
     send_found = 1'b0;
@@ -326,32 +384,190 @@ module plc_wb_engine
   assign far_load  = send_found && (!far_wr_valid_o || far_wr_ready_i);
   assign send_info = entry_info_q[send_idx];
 
+  always_ff @(posedge clk_i) begin
+    if (stage_c_take) entry_info_q[wbb_pick_q] <= '{b_group_q, b_victim_q, b_line_q};
+  end
+
+  // Order far writes of one line
+  // Each new entry looks up the youngest older record that still has to write its line, and
+  // waits for the B of that record's entry. Groups of one set read out in age order, so the
+  // older entry already exists.
+  logic ord_valid_q;
+  logic [WBB_IDX_W-1:0] ord_entry_q[3];
+  logic [TAG_W-1:0] ord_tag_q;
+  logic [SET_W-1:0] ord_set_q;
+  logic [LINE_W-1:0] ord_line_q;
+  logic [GROUPS-1:0] ord_mask_q;
+  logic ord_valid;
+  logic ord_found;
+  logic [GROUP_W-1:0] ord_group;
+  logic [WAY_W-1:0] ord_victim;
+  logic [LINE_W-1:0] ord_line;
+  logic ord_hit;
+  logic [WBB_ENTRIES-1:0] ord_hit_vec;
+  logic [WBB_IDX_W-1:0] ord_hit_idx;
+  logic ord_b_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ord_valid_q <= 1'b0;
+    else ord_valid_q <= stage_c_take;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_c_take) begin
+      ord_entry_q[0] <= wbb_pick_q;
+      ord_tag_q <= b_tag_q;
+      ord_set_q <= group_set_q[b_group_q];
+      ord_line_q <= b_line_q;
+      ord_mask_q <= older_q[b_group_q];
+    end
+    ord_entry_q[1] <= ord_entry_q[0];
+    ord_entry_q[2] <= ord_entry_q[1];
+  end
+
+  plc_wb_match u_order_match (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .query_valid_i(ord_valid_q),
+      .query_tag_i  (ord_tag_q),
+      .query_set_i  (ord_set_q),
+      .query_line_i (ord_line_q),
+      .query_mask_i (ord_mask_q),
+      .live_i       (live_q),
+      .older_i      (older_q),
+      .set_i        (group_set_q),
+      .tag_i        (victim_tag_q),
+      .pending_i    (record_lines_q),
+      .entry_key_i  (entry_info_q),
+      .entry_open_i (entry_open),
+      .valid_o      (ord_valid),
+      .found_o      (ord_found),
+      .group_o      (ord_group),
+      .victim_o     (ord_victim),
+      .line_o       (ord_line),
+      .hit_o        (ord_hit),
+      .hit_vec_o    (ord_hit_vec),
+      .hit_idx_o    (ord_hit_idx)
+  );
+
+  assign ord_b_now = far_b_valid_i && far_b_idx_i == ord_hit_idx;
+
+  // Look up far reads
+  // A hit pins its entry until the far scheduler has copied it, so that a B arriving
+  // meanwhile cannot free it.
+  logic fwd_valid;
+  logic fwd_found;
+  logic [GROUP_W-1:0] fwd_group;
+  logic fwd_hit;
+  logic [WBB_ENTRIES-1:0] fwd_hit_vec;
+  logic [WBB_IDX_W-1:0] fwd_hit_idx;
+  // Far reads need only the group and the entry
+  // verilator lint_off UNUSEDSIGNAL
+  logic [WAY_W-1:0] fwd_victim;
+  logic [LINE_W-1:0] fwd_line;
+  // verilator lint_on UNUSEDSIGNAL
+
+  plc_wb_match u_forward_match (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .query_valid_i(fwd_query_valid_i),
+      .query_tag_i  (fwd_query_sb_i[SB_ADDR_W-1-:TAG_W]),
+      .query_set_i  (fwd_query_sb_i[SET_W-1:0]),
+      .query_line_i (fwd_query_line_i),
+      .query_mask_i (fwd_query_mask_i),
+      .live_i       (live_q),
+      .older_i      (older_q),
+      .set_i        (group_set_q),
+      .tag_i        (victim_tag_q),
+      .pending_i    (record_lines_q),
+      .entry_key_i  (entry_info_q),
+      .entry_open_i (entry_open),
+      .valid_o      (fwd_valid),
+      .found_o      (fwd_found),
+      .group_o      (fwd_group),
+      .victim_o     (fwd_victim),
+      .line_o       (fwd_line),
+      .hit_o        (fwd_hit),
+      .hit_vec_o    (fwd_hit_vec),
+      .hit_idx_o    (fwd_hit_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_wait_o <= 1'b0;
+      fwd_hit_o  <= 1'b0;
+    end else begin
+      fwd_wait_o <= fwd_found && !fwd_hit;
+      fwd_hit_o  <= fwd_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fwd_valid) begin
+      fwd_wbb_o   <= fwd_hit_idx;
+      fwd_group_o <= fwd_group;
+    end
+  end
+
+  assign fwd_filled_o = filled_q[fwd_check_idx_i];
+
+  // Update entries
+  // An entry is freed once it has its B and no forward still has to copy it.
+  logic [WBB_ENTRIES-1:0] alloc_vec;
+  logic [WBB_ENTRIES-1:0] b_vec;
+  logic [WBB_ENTRIES-1:0] unpin_vec;
+  logic [WBB_ENTRIES-1:0] release_vec;
+  logic [WBB_ENTRIES-1:0][PIN_W-1:0] pin_next;
+
+  always_comb begin
+    release_vec = '0;
+    if (ord_valid && (!ord_hit || ord_b_now)) release_vec[ord_entry_q[2]] = 1'b1;
+    if (far_b_valid_i && succ_valid_q[far_b_idx_i]) release_vec[succ_q[far_b_idx_i]] = 1'b1;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      alloc_vec[i] = stage_c_take && wbb_pick_q == WBB_IDX_W'(i);
+      b_vec[i] = far_b_valid_i && far_b_idx_i == WBB_IDX_W'(i);
+      unpin_vec[i] = wbb_rd_en_i && wbb_rd_fwd_i && wbb_rd_idx_i == WBB_IDX_W'(i);
+      pin_next[i] = pin_q[i] + PIN_W'(fwd_hit_vec[i]) - PIN_W'(unpin_vec[i]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wbb_busy_q <= '0;
       filled_q <= '0;
       issued_q <= '0;
+      b_done_q <= '0;
+      blocked_q <= '0;
+      succ_valid_q <= '0;
+      pin_q <= '0;
       wbb_pick_q <= '0;
       wbb_pick_ok_q <= 1'b0;
     end else begin
       wbb_pick_q <= stage_c_take ? wbb_take_id : wbb_keep_id;
       wbb_pick_ok_q <= stage_c_take ? wbb_take_ok : wbb_keep_ok;
       for (int i = 0; i < WBB_ENTRIES; i++) begin
-        if (stage_c_take && wbb_pick_q == WBB_IDX_W'(i)) begin
-          wbb_busy_q[i] <= 1'b1;
-          filled_q[i]   <= 1'b0;
-          issued_q[i]   <= 1'b0;
+        if (alloc_vec[i]) begin
+          wbb_busy_q[i]   <= 1'b1;
+          filled_q[i]     <= 1'b0;
+          issued_q[i]     <= 1'b0;
+          b_done_q[i]     <= 1'b0;
+          blocked_q[i]    <= 1'b1;
+          succ_valid_q[i] <= 1'b0;
         end else begin
-          if (far_b_valid_i && far_b_idx_i == WBB_IDX_W'(i)) wbb_busy_q[i] <= 1'b0;
+          if ((b_done_q[i] || b_vec[i]) && pin_next[i] == '0) wbb_busy_q[i] <= 1'b0;
+          if (b_vec[i]) b_done_q[i] <= 1'b1;
+          if (release_vec[i]) blocked_q[i] <= 1'b0;
+          if (ord_hit_vec[i] && !b_vec[i]) succ_valid_q[i] <= 1'b1;
           if (wbb_wr_en_i && wbb_wr_idx_i == WBB_IDX_W'(i)) filled_q[i] <= 1'b1;
           if (far_load && send_idx == WBB_IDX_W'(i)) issued_q[i] <= 1'b1;
         end
+        pin_q[i] <= pin_next[i];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_c_take) entry_info_q[wbb_pick_q] <= '{b_group_q, b_victim_q, b_line_q};
+    if (ord_hit) succ_q[ord_hit_idx] <= ord_entry_q[2];
   end
 
   plc_ram_1r1w #(
@@ -391,16 +607,12 @@ module plc_wb_engine
   assign writeback_o = far_wr_valid_o && far_wr_ready_i;
 
   // Group bookkeeping
-  logic [GROUP_W-1:0] b_done_group;
-
   logic [GROUPS-1:0] pending_up, pending_down;
-
-  assign b_done_group = entry_info_q[far_b_idx_i].group;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       pending_up[g]   = stage_c_take && b_group_q == GROUP_W'(g);
-      pending_down[g] = far_b_valid_i && b_done_group == GROUP_W'(g);
+      pending_down[g] = far_b_valid_i && b_info.group == GROUP_W'(g);
     end
   end
 
@@ -432,33 +644,38 @@ module plc_wb_engine
     end
   end
 
-  // Victim query for far-read ordering
-  logic [ TAG_W-1:0] query_tag;
-  logic [ SET_W-1:0] query_set;
-  logic [GROUPS-1:0] group_match;
-
-  assign query_tag = wbq_sb_i[SB_ADDR_W-1-:TAG_W];
-  assign query_set = wbq_sb_i[SET_W-1:0];
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      group_match[g] = 1'b0;
-      for (int t = 0; t < TAGS; t++) begin
-        if (dirty_victim_q[g][t] && victim_tag_q[g][t] == query_tag) group_match[g] = 1'b1;
-      end
-      group_match[g] = group_match[g] && group_set_q[g] == query_set && live_q[g] && wbq_mask_i[g];
-    end
-  end
-
-  assign wbq_busy_o = wbq_valid_i && (group_match != '0);
-
   // Checks
   `PLC_ASSERT(a_group_stable, group_valid_i && !group_ready_o |=> group_valid_i && $stable(group_i))
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> near_valid_o && $stable(near_req_o))
   `PLC_ASSERT(a_far_stable, far_wr_valid_o && !far_wr_ready_i |=> far_wr_valid_o && $stable
                             (far_wr_o))
   `PLC_ASSERT(a_fill_busy, wbb_wr_en_i |-> wbb_busy_q[wbb_wr_idx_i] && !filled_q[wbb_wr_idx_i])
-  `PLC_ASSERT(a_b_issued, far_b_valid_i |-> wbb_busy_q[far_b_idx_i] && issued_q[far_b_idx_i])
-  `PLC_ASSERT(a_pending_positive, far_b_valid_i |-> pending_q[b_done_group] != '0)
+  `PLC_ASSERT(a_b_issued, far_b_valid_i |-> entry_open[far_b_idx_i] && issued_q[far_b_idx_i])
+  `PLC_ASSERT(a_pending_positive, far_b_valid_i |-> pending_q[b_info.group] != '0)
+  `PLC_ASSERT(a_records_clear, group_take |-> record_lines_q[free_group] == '0)
+  `PLC_ASSERT(a_alloc_unpinned, stage_c_take |-> pin_q[wbb_pick_q] == '0)
+  `PLC_ASSERT(a_pin_range, fwd_hit && !unpin_vec[fwd_hit_idx] |-> pin_q[fwd_hit_idx] != '1)
+  `PLC_ASSERT(a_copy_pinned, wbb_rd_en_i && wbb_rd_fwd_i |-> wbb_busy_q[wbb_rd_idx_i] &&
+              filled_q[wbb_rd_idx_i] && pin_q[wbb_rd_idx_i] != '0)
+  `PLC_ASSERT(a_one_successor, ord_hit && !ord_b_now |-> !succ_valid_q[ord_hit_idx])
+  `PLC_ASSERT(a_older_read_out, ord_found && !ord_hit |->
+              !record_lines_q[ord_group][ord_victim][ord_line])
+
+`ifndef SYNTHESIS
+  // Never send a far write while another write of its line has no B
+  logic [WBB_ENTRIES-1:0] same_line_open;
+
+  always_comb begin
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      same_line_open[i] = wbb_busy_q[i] && issued_q[i] && !b_done_q[i] &&
+          entry_info_q[i].line == send_info.line &&
+          group_set_q[entry_info_q[i].group] == group_set_q[send_info.group] &&
+          victim_tag_q[entry_info_q[i].group][entry_info_q[i].victim] ==
+          victim_tag_q[send_info.group][send_info.victim];
+    end
+  end
+
+  `PLC_ASSERT(a_line_order, far_load |-> same_line_open == '0)
+`endif
 
 endmodule
