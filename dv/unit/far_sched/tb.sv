@@ -9,6 +9,9 @@ module tb;
   localparam int unsigned REPORT_WAIT = 4;
   localparam int unsigned AR_PAYLOAD_W = FAR_ID_W + ADDR_W + 13;
   localparam int unsigned W_PAYLOAD_W = DATA_W + STRB_W + 1;
+  // The top WBB entries serve as forward sources and never hold a far write
+  localparam int unsigned FWD_SOURCES = 16;
+  localparam int unsigned WR_ENTRIES = WBB_ENTRIES - FWD_SOURCES;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -29,6 +32,8 @@ module tb;
   // Producer and buffer ports
   logic rd_valid, rd_ready;
   far_rd_req_t rd_req;
+  logic rd_fwd;
+  logic [WBB_IDX_W-1:0] rd_wbb;
   logic [FRB_IDX_W:0] frb_free;
   logic fill_valid;
   far_fill_t fill;
@@ -39,7 +44,10 @@ module tb;
   far_wr_req_t wr_req;
   logic wbb_rd_en;
   logic [WBB_IDX_W-1:0] wbb_rd_idx;
+  logic wbb_rd_fwd;
   logic [DATA_W-1:0] wbb_rd_data;
+  logic [WBB_IDX_W-1:0] fwd_wbb;
+  logic fwd_filled;
   logic b_valid, b_err;
   logic [WBB_IDX_W-1:0] b_idx;
   err_event_t rd_err;
@@ -79,6 +87,8 @@ module tb;
       .m_far_rready_o (rready),
       .rd_valid_i     (rd_valid),
       .rd_req_i       (rd_req),
+      .rd_fwd_i       (rd_fwd),
+      .rd_wbb_i       (rd_wbb),
       .rd_ready_o     (rd_ready),
       .frb_free_o     (frb_free),
       .fill_valid_o   (fill_valid),
@@ -91,7 +101,10 @@ module tb;
       .wr_ready_o     (wr_ready),
       .wbb_rd_en_o    (wbb_rd_en),
       .wbb_rd_idx_o   (wbb_rd_idx),
+      .wbb_rd_fwd_o   (wbb_rd_fwd),
       .wbb_rd_data_i  (wbb_rd_data),
+      .fwd_wbb_o      (fwd_wbb),
+      .fwd_filled_i   (fwd_filled),
       .b_valid_o      (b_valid),
       .b_idx_o        (b_idx),
       .b_err_o        (b_err),
@@ -121,6 +134,8 @@ module tb;
   int latency_min = 1;
   int latency_max = 30;
   int r_err_percent = 0;
+  int fwd_percent = 0;
+  int fill_delay_max = 20;
   int b_err_percent = 0;
   bit gen_enable = 1'b0;
   bit release_enable = 1'b1;
@@ -159,6 +174,18 @@ module tb;
   int aw_unpaired[$];
   int w_unpaired = 0;
   int writes_open[$];
+
+  // Forward sources, by WBB entry, and forwards in flight in order
+  typedef struct {
+    far_rd_req_t req;
+    int wbb;
+    logic [DATA_W-1:0] data;
+  } forward_t;
+
+  int wbb_pins[WBB_ENTRIES];
+  int wbb_filled_at[WBB_ENTRIES];
+  forward_t fwd_pending[$];
+  forward_t fwd_copied[$];
 
   // Expected reports
   typedef struct {
@@ -201,6 +228,12 @@ module tb;
   int aw_stalls = 0;
   int w_stalls = 0;
   int full_offers = 0;
+  int fwd_accepted = 0;
+  int fwd_filled_count = 0;
+  int fwd_early = 0;
+  int fwd_held = 0;
+  int fwd_beside_r = 0;
+  bit fwd_read_prev = 1'b0;
 
   // Response script for directed error cycles
   typedef enum int {
@@ -268,10 +301,10 @@ module tb;
 
   function automatic int free_wbb();
     int start;
-    start = $urandom_range(0, WBB_ENTRIES - 1);
-    for (int i = 0; i < WBB_ENTRIES; i++) begin
+    start = $urandom_range(0, WR_ENTRIES - 1);
+    for (int i = 0; i < WR_ENTRIES; i++) begin
       int index;
-      index = (start + i) % WBB_ENTRIES;
+      index = (start + i) % WR_ENTRIES;
       if (!wbb_busy[index]) return index;
     end
     return -1;
@@ -282,7 +315,12 @@ module tb;
     foreach (wbb_busy[i]) begin
       wbb_busy[i]   = 1'b0;
       wbb_issued[i] = 1'b0;
+      wbb_pins[i] = 0;
+      wbb_filled_at[i] = 0;
     end
+    fwd_pending.delete();
+    fwd_copied.delete();
+    fwd_read_prev = 1'b0;
     rd_accepted.delete();
     reads_open.delete();
     frb_filled.delete();
@@ -304,6 +342,9 @@ module tb;
     aw_stall = 1'b0;
     w_stall = 1'b0;
   endfunction
+
+  // A forward source counts as filled once its read-out time has passed
+  assign fwd_filled = wbb_filled_at[fwd_wbb] <= cycle;
 
   // Registered WBB read port
   // Junk is driven between reads to catch WBB data taken in the wrong cycle.
@@ -327,6 +368,8 @@ module tb;
       rvalid <= 1'b0;
       bvalid <= 1'b0;
       rd_req <= '0;
+      rd_fwd <= 1'b0;
+      rd_wbb <= '0;
       wr_req <= '0;
       frb_rd_idx <= '0;
       rid <= '0;
@@ -381,7 +424,25 @@ module tb;
       end
 
       // Check fill reports
-      if (fill_valid) begin
+      // An R beat reports in the next cycle; any other report is a forwarded copy.
+      if (fill_valid && !(fill_expect.size() > 0 && fill_expect[0].cycle == cycle - 1)) begin
+        if (fwd_copied.size() == 0) begin
+          check(1'b0, $sformatf("fill of FRB entry %0d without an R beat or a copy", fill.frb));
+        end else begin
+          forward_t copied;
+          copied = fwd_copied.pop_front();
+          check(fill.mshr == copied.req.mshr && fill.line == copied.req.line && !fill.error,
+                $sformatf("forwarded fill (mshr %0d, line %0d, error %0d), expected (%0d, %0d, 0)",
+                          fill.mshr, fill.line, fill.error, copied.req.mshr, copied.req.line));
+          check(int'(fill.frb) < FRB_ENTRIES && frb_state[fill.frb] == FRB_IDLE, $sformatf(
+                "forwarded fill into FRB entry %0d in use", fill.frb));
+          frb_state[fill.frb] = FRB_FILLED;
+          frb_data[fill.frb] = copied.data;
+          frb_filled.push_back(int'(fill.frb));
+          fills_checked++;
+          fwd_filled_count++;
+        end
+      end else if (fill_valid) begin
         if (fill_expect.size() == 0) begin
           check(1'b0, $sformatf("fill of FRB entry %0d without an R beat", fill.frb));
         end else begin
@@ -436,6 +497,27 @@ module tb;
         void'(b_expect.pop_front());
       end
 
+      // Check forwarded copies
+      // A copy reads its source in order, only once filled and never beside far write data.
+      if (fwd_read_prev && rvalid && rready) fwd_beside_r++;
+      fwd_read_prev = wbb_rd_en && wbb_rd_fwd;
+      if (wbb_rd_en && wbb_rd_fwd) begin
+        if (fwd_pending.size() == 0) begin
+          check(1'b0, $sformatf("WBB copy of entry %0d without a forward", wbb_rd_idx));
+        end else begin
+          forward_t head;
+          head = fwd_pending.pop_front();
+          check(int'(wbb_rd_idx) == head.wbb, $sformatf(
+                "WBB copy of entry %0d, expected %0d", wbb_rd_idx, head.wbb));
+          check(wbb_filled_at[head.wbb] <= cycle, $sformatf(
+                "WBB entry %0d copied before it was filled", head.wbb));
+          check(!(wr_valid && wr_ready), "WBB copy in a cycle with far write data");
+          wbb_pins[head.wbb]--;
+          fwd_copied.push_back(head);
+        end
+      end
+      if (rvalid) check(rready, "R not accepted");
+
       // Match error events to injected errors
       if (rd_err.valid) begin
         check(rd_err.kind == ERR_FAR_RD, $sformatf("read error port kind %0d", rd_err.kind));
@@ -477,7 +559,17 @@ module tb;
       // Accept a far read
       if (rd_valid && rd_ready) begin
         check(in_use < FRB_ENTRIES, "far read accepted with every FRB entry in use");
-        rd_accepted.push_back(rd_req);
+        if (rd_fwd) begin
+          forward_t forward;
+          forward.req = rd_req;
+          forward.wbb = int'(rd_wbb);
+          forward.data = wbb_mem[rd_wbb];
+          fwd_pending.push_back(forward);
+          fwd_accepted++;
+          if (wbb_filled_at[rd_wbb] > cycle) fwd_early++;
+        end else begin
+          rd_accepted.push_back(rd_req);
+        end
         in_use++;
         if (in_use > in_use_max) in_use_max = in_use;
         reads_accepted++;
@@ -577,6 +669,19 @@ module tb;
           req.line = LINE_W'($urandom);
           rd_valid <= 1'b1;
           rd_req   <= req;
+          rd_fwd   <= 1'b0;
+          if ($urandom_range(0, 99) < fwd_percent) begin
+            int source;
+            // An unpinned source may be read out afresh
+            source = WR_ENTRIES + $urandom_range(0, FWD_SOURCES - 1);
+            if (wbb_pins[source] == 0 && $urandom_range(0, 1) == 1) begin
+              wbb_mem[source] = random_data();
+              wbb_filled_at[source] = cycle + $urandom_range(0, fill_delay_max);
+            end
+            wbb_pins[source]++;
+            rd_fwd <= 1'b1;
+            rd_wbb <= WBB_IDX_W'(source);
+          end
         end
       end
 
@@ -658,7 +763,8 @@ module tb;
     wbb_any = 1'b0;
     foreach (wbb_busy[i]) wbb_any |= wbb_busy[i];
     return rd_valid || wr_valid || in_use != 0 || wbb_any || script_r.size() != 0 ||
-        fill_expect.size() != 0 || b_expect.size() != 0;
+        fill_expect.size() != 0 || b_expect.size() != 0 || fwd_pending.size() != 0 ||
+        fwd_copied.size() != 0;
   endfunction
 
   task automatic drain(input int limit);
@@ -737,7 +843,8 @@ module tb;
     rst_ni = 1'b1;
     repeat (2) @(posedge clk_i);
 
-    $display("phase 1: random reads and writes");
+    $display("phase 1: random reads, forwards and writes");
+    fwd_percent = 25;
     run(20000);
     drain(5000);
     $display("  %0d reads, %0d fills, %0d FRB reads; %0d writes, %0d W beats, %0d B reports",
@@ -750,6 +857,8 @@ module tb;
     check(b_checked > 3000 && b_checked == writes_accepted, "every write answered");
     check(r_reordered > 500 && b_reordered > 500, "R and B returned out of order");
     check(rd_err_reported == 0 && wr_err_reported == 0, "no error events without errors");
+    $display("  %0d forwards, %0d copied into the FRB", fwd_accepted, fwd_filled_count);
+    check(fwd_accepted > 1000 && fwd_filled_count == fwd_accepted, "every forward copied");
 
     $display("phase 2: heavy backpressure");
     ready_percent = 15;
@@ -764,6 +873,7 @@ module tb;
     check(ar_stalls > 1000 && aw_stalls > 1000 && w_stalls > 1000, "channels stalled");
 
     $display("phase 3: every FRB entry in use");
+    fwd_percent = 0;
     ready_percent = 100;
     read_percent = 100;
     write_percent = 0;
@@ -798,6 +908,7 @@ module tb;
     release_percent = 60;
     r_err_percent = 15;
     b_err_percent = 15;
+    fwd_percent = 20;
     run(10000);
     drain(5000);
     $display("  %0d fills and %0d B reports flagged, %0d cycles with R and B errors together",
@@ -809,6 +920,7 @@ module tb;
     check_errors("random");
 
     $display("phase 5: R and B errors in the same cycle");
+    fwd_percent = 0;
     r_err_percent = 0;
     b_err_percent = 0;
     read_percent = 100;
@@ -830,7 +942,29 @@ module tb;
     check(error_pairs - count_start == 26, "directed error pairs sent");
     check_errors("after drain");
 
-    $display("phase 6: reset under traffic");
+    $display("phase 6: forwards beside R beats and far write data");
+    read_percent = 100;
+    write_percent = 100;
+    release_percent = 90;
+    ready_percent = 100;
+    latency_min = 1;
+    latency_max = 3;
+    fwd_percent = 50;
+    fill_delay_max = 40;
+    count_start = fwd_filled_count;
+    fwd_early = 0;
+    fwd_beside_r = 0;
+    run(6000);
+    drain(5000);
+    $display("  %0d forwards copied, %0d accepted before their line was filled, %0d copies held by an R beat",
+             fwd_filled_count - count_start, fwd_early, fwd_beside_r);
+    check(fwd_filled_count - count_start > 1000, "forwards copied under full R traffic");
+    check(fwd_early > 100, "forwards waited for their line");
+    check(fwd_beside_r > 100, "copies held while R beats took the FRB write port");
+    check(fwd_filled_count == fwd_accepted, "every forward copied");
+
+    $display("phase 7: reset under traffic");
+    fwd_percent = 20;
     r_err_percent = 10;
     b_err_percent = 10;
     read_percent  = 60;
