@@ -92,7 +92,8 @@ Units
    * - Write-back engine
      - ``plc_wb_engine``
      - 16 victim groups. Reads dirty lines out of the row into the write-back buffer
-       when the chain allows and issues their far writes.
+       when the chain allows, issues their far writes in order per line and looks up
+       far reads for forwarding.
    * - Near scheduler
      - ``plc_near_sched``
      - Takes near operations from the tag pipeline, the hold queue, the miss engine and
@@ -100,9 +101,10 @@ Units
        issues out of order across slots while keeping per-slot order on the near port.
    * - Far scheduler
      - ``plc_far_sched``
-     - Far reads into the far read buffer and far writes from the write-back buffer.
-       The ID of a far read is its far read buffer entry, and the ID of a far write is
-       its write-back buffer entry.
+     - Far reads into the far read buffer, forwarded lines copied from the write-back
+       buffer into it, and far writes from the write-back buffer. The ID of a far read
+       is its far read buffer entry, and the ID of a far write is its write-back buffer
+       entry.
    * - Response scheduler
      - ``plc_resp_sched``
      - Holds the response buffer and answers R and B in per-ID order.
@@ -156,13 +158,15 @@ below are the ones the units rely on.
    its own slot. A read of a slot waits for the B of every older write of that slot. A
    write waits for the R of every older read and the B of every older write of that
    slot.
-#. An MSHR issues no far read and does not raise ``op_ready`` until every victim group
-   that was live at its allocation and contains its super-block has received all its far
-   B responses. This lets far reads see written-back data and keeps the far writes of
-   one line in order, also when the MSHR issues no far read (a full write with a
-   one-line footprint). Far read buffer entries are reserved one at a time in MSHR
-   allocation order, and an MSHR reserves only after every older MSHR has reserved all
-   of its far reads.
+#. A far read whose line is still to be written back by a victim record decided before
+   the read's MSHR never goes to the far port. It takes the data of the youngest such
+   record from the write-back buffer, waiting for the read-out when needed. Records
+   decided after the MSHR are ignored. Far read buffer entries are reserved one at a
+   time in MSHR allocation order, and an MSHR reserves only after every older MSHR has
+   reserved all of its far reads.
+#. Far writes of one line are issued in decision order, each only after the B of the
+   one before. The write-back engine enforces this itself, so an MSHR never waits for a
+   write-back, also when it issues no far read (a full write with a one-line footprint).
 #. Every read answers through the response buffer entry reserved at its acceptance. A
    held read is released to the near scheduler after its fill has been handed, and a far
    read buffer entry is freed when the near scheduler writes it into the row. Held reads
@@ -170,9 +174,68 @@ below are the ones the units rely on.
    No far read buffer entry or MSHR waits for the upstream RREADY.
 #. A write is acknowledged when its near write returns its B.
 
-Far reads are not forwarded from the write-back buffer. A far read of a line with an older
-write-back waits for that write-back to finish, and ``FAR_FORWARDS`` stays at zero. The
-near scheduler does not prefer an open row, so near accesses are not batched per row.
+The near scheduler does not prefer an open row, so near accesses are not batched per row.
+
+Write-back engine
+=================
+
+Every decision that evicts dirty residents hands one victim group, and each evicted dirty
+resident in it is a victim record. A record holds the tag of its super-block and the
+dirty lines it has not yet written back, in flops, and its group holds the set. When the
+set chain gives the group its turn, the engine reads the dirty lines out of the row one
+per cycle into write-back buffer entries. An entry is sent as a far write once its data
+is in and it is released by the per-line order below. The far B clears the line in the
+record, and the group is freed once it has read out every line and received every B.
+
+Far writes of one line
+----------------------
+
+When an entry is allocated, it looks up the youngest older record of the same set that
+still has to write the line. Groups of one set read out in age order, so that record's
+entry already exists. The new entry is linked behind it and released by its B. An entry
+without such a record is released as soon as the look-up ends, three cycles after the
+allocation, which is well before its near read data arrives.
+
+Forwarding
+----------
+
+Every far read is looked up before it goes to the far scheduler. The query carries the
+groups that were live when the read's MSHR was allocated, so a record decided after the
+MSHR is never seen. Such a record can only evict the MSHR's own allocation, and waiting
+for it would deadlock (review row R3). Among the matching records only the youngest one
+is used, because an older one can hold data that a later write replaced (review row R4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Look-up result
+     - Action
+   * - No record has the line to write
+     - The read goes to far memory on AR.
+   * - The youngest record has the line in the write-back buffer
+     - The entry is pinned, and the read is forwarded. ``FAR_FORWARDS`` counts it when
+       the far scheduler takes it.
+   * - The youngest record has not read the line out yet
+     - The line goes back to its MSHR and waits until that group has finished its
+       read-out or has ended, then it is looked up again. The other lines of the MSHR
+       keep issuing.
+
+A look-up takes four cycles from the pick of the far read. The record match is a CAM
+over the record registers in two stages (tag, set and line, then the youngest group), and
+the third stage finds the entry by group, victim and line among the open write-back
+buffer entries. The read then waits in an eight-entry queue for the far scheduler. The
+far read look-up and the per-line order look-up each have their own CAM, so one far read
+and one read-out are looked up every cycle.
+
+The far scheduler takes a forwarded read with a far read buffer entry, like any far read,
+and puts it in a four-entry copy queue instead of on AR. The head of the queue waits until
+its write-back buffer entry holds data. It then reads the write-back buffer in a cycle
+without far write data and writes the far read buffer in a cycle without a far R beat,
+because RREADY is always high. A copy that meets an R beat waits in a register. The
+fill is reported to the miss engine in the next cycle exactly like an R beat with OKAY.
+The pin is removed when the copy reads the write-back buffer, and an entry is freed by its
+far B or by the last copy from it, whichever comes later.
 
 Buffers and resources
 =====================
@@ -221,7 +284,7 @@ Buffers and resources
      - 512
      - 1R1W
      - Every dirty-line read-out
-     - Far B
+     - Far B and the last forward copy
    * - Move buffer
      - 16
      - 512

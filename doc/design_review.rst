@@ -52,22 +52,24 @@ work that changes the architecture is reviewed the same way and adds rows here.
        record of ``N``, the record waits for the MSHR of ``N`` in the chain, and that
        MSHR waits for line 40.
      - Deadlock
-     - A far read waits only for victim groups that were live when its own MSHR was
-       allocated, so the eviction of its own allocation never blocks it.
-     - ``r3_own_victim`` passes. The message model reports a deadlock with the rule
-       taken out.
+     - A far read looks up only the victim records of groups that were live when its own
+       MSHR was allocated, so the eviction of its own allocation never blocks it. The
+       miss engine asserts that no look-up result comes from a younger record.
+     - ``r3_own_victim`` passes with that assertion. The message model reports a
+       deadlock with the rule taken out.
    * - R4
      - ``Y`` is evicted with line ``X`` dirty (D1), and its record waits. ``X`` is read
        again, forwarded D1, written with D2 and evicted again by a flush. A later read of
        ``X`` is forwarded D1 from the older record, and the two far writes of ``X`` can
        complete as D2 then D1.
      - Stale data and data loss
-     - The design does not forward from the write-back buffer. A far read waits until
-       every older live victim group of its super-block has all its far B responses,
-       A read that meets a line in the write-back buffer therefore waits instead of being
-       forwarded, which is a known limitation. Row M1 keeps the far writes of one line in
-       order when no far read is issued.
-     - ``r4_two_records`` passes on both seeds with the far model reordering writes.
+     - A far read uses only the youngest record decided before its MSHR that still has
+       the line to write, forwarded from the write-back buffer or after the read-out. The
+       write-back engine issues the far writes of one line in decision order, each after
+       the B of the one before, and asserts it. See Porgy-LLC Slice Design, section
+       Write-back engine.
+     - ``r4_two_records`` passes on both seeds with the far model reordering writes and
+       the line-order assertion of the write-back engine.
    * - R5
      - ``S`` is evicted by a miss and its record waits in the chain. A flush over the
        range of ``S`` then finds nothing resident and clears busy while a dirty line of
@@ -195,8 +197,8 @@ work that changes the architecture is reviewed the same way and adds rows here.
        write-backs of one line could then be outstanding together and complete out of
        order.
      - Far memory keeps the older data
-     - The whole MSHR, not only its far reads, waits for every older live victim group of
-       its super-block before it raises ``op_ready``.
+     - The write-back engine issues the far writes of one line in decision order, each
+       after the B of the one before, so the MSHR of the full write needs no wait.
      - ``r4_two_records`` passes. The message model finds the case with the rule taken
        out.
    * - M2
@@ -235,6 +237,4 @@ The following cases stay open in the current design:
   read their footprints (S4).
 * Held reads are not answered from the far read buffer, and the 32-entry hold queue and
   write-data buffer limit the far read channel on the streams of R7 and R8.
-* Far reads are not forwarded from the write-back buffer. A read of a line that is being
-  written back waits for the far B (R4).
 * The repair step and the other error rules are not built (R6, S5, S6).

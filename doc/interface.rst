@@ -1076,12 +1076,13 @@ outcome for each such place, or states that the order is free.
        different lines complete in any order.
    * - A far read and a write-back of its line
      - A far read of a line with a write-back decided before the read's own miss gets
-       the written-back data, either from the write-back buffer (counted in
-       ``FAR_FORWARDS``) or by reading far memory after the B of that write. The
-       current build always waits for the B. A write-back decided after the read's own
-       miss evicts the allocation that the read is filling, and the read does not wait
-       for it. On one line the far port never has a read and a write, or two writes,
-       outstanding together.
+       the data of the youngest such write-back. It is served from the write-back buffer
+       when the line is there (counted in ``FAR_FORWARDS``), waits for the line to be
+       read out of the row when it is not there yet, and reads far memory only after the
+       B of that write. A write-back decided after the read's own miss evicts the
+       allocation that the read is filling, and the read does not wait for it. On one
+       line the far port never has a read and a write, or two writes, outstanding
+       together.
    * - The hold queue and a younger request
      - A request whose line has older requests still held is held as well, and it is
        released after them in age order. A younger request to a line never takes effect
