@@ -137,6 +137,11 @@ module plc_mshr_far
   assign issue_line = issue_demand ? op_i[issue_idx].line : lowest_line;
 
   // Look the line up among the victim records older than the MSHR
+  // A read with no older live group skips the look-up when none is in flight, which keeps
+  // the far read latency of a quiet slice.
+  logic [GROUPS-1:0] issue_mask;
+  logic issue_direct;
+  logic issue_look;
   logic [LOOK_STAGES-1:0] look_valid_q;
   logic [MSHR_W-1:0] look_mshr_q[LOOK_STAGES];
   logic [LINE_W-1:0] look_line_q[LOOK_STAGES];
@@ -148,17 +153,21 @@ module plc_mshr_far
   logic result_block;
   logic result_push;
 
+  assign issue_mask = snapshot_q[issue_idx] & grp_live_i;
+  assign issue_direct = issue_load && issue_mask == '0 && look_valid_q == '0;
+  assign issue_look = issue_load && !issue_direct;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) look_valid_q <= '0;
-    else look_valid_q <= {look_valid_q[LOOK_STAGES-2:0], issue_load};
+    else look_valid_q <= {look_valid_q[LOOK_STAGES-2:0], issue_look};
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_load) begin
+    if (issue_look) begin
       look_mshr_q[0] <= issue_idx;
       look_line_q[0] <= issue_line;
       query_sb_q <= {op_i[issue_idx].tag, op_i[issue_idx].set};
-      query_mask_q <= snapshot_q[issue_idx] & grp_live_i;
+      query_mask_q <= issue_mask;
     end
     for (int s = 1; s < LOOK_STAGES; s++) begin
       look_mshr_q[s] <= look_mshr_q[s-1];
@@ -186,6 +195,8 @@ module plc_mshr_far
   logic [QUEUE_W-1:0] queue_tail_q;
   logic [QUEUE_W:0] queue_count_q;
   logic [QUEUE_W:0] inflight;
+  logic queue_push;
+  queue_entry_t queue_in;
   logic far_fire;
 
   always_comb begin
@@ -207,15 +218,25 @@ module plc_mshr_far
       queue_tail_q  <= '0;
       queue_count_q <= '0;
     end else begin
-      if (result_push) queue_tail_q <= queue_tail_q + QUEUE_W'(1);
+      if (queue_push) queue_tail_q <= queue_tail_q + QUEUE_W'(1);
       if (far_fire) queue_head_q <= queue_head_q + QUEUE_W'(1);
-      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(result_push) - (QUEUE_W + 1)'(far_fire);
+      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(far_fire);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (result_push) begin
-      queue_q[queue_tail_q] <= '{
+  always_comb begin
+    if (issue_direct) begin
+      queue_in = '{
+          req: '{
+              line_addr: {op_i[issue_idx].tag, op_i[issue_idx].set, slice_id_i, issue_line},
+              mshr: issue_idx,
+              line: issue_line
+          },
+          forward: 1'b0,
+          wbb: '0
+      };
+    end else begin
+      queue_in = '{
           req: '{
               line_addr: {op_i[result_mshr].tag, op_i[result_mshr].set, slice_id_i, result_line},
               mshr: result_mshr,
@@ -225,6 +246,12 @@ module plc_mshr_far
           wbb: fwd_wbb_i
       };
     end
+  end
+
+  assign queue_push = result_push || issue_direct;
+
+  always_ff @(posedge clk_i) begin
+    if (queue_push) queue_q[queue_tail_q] <= queue_in;
   end
 
   // Update per-MSHR state
@@ -329,7 +356,8 @@ module plc_mshr_far
   `PLC_ASSERT(a_credit_at_alloc, alloc_i |-> credit_q[alloc_idx_i] == '0)
   `PLC_ASSERT(a_alloc_free, alloc_i |-> !live_i[alloc_idx_i])
   `PLC_ASSERT(a_alloc_unblocked, alloc_i |-> blocked_q[alloc_idx_i] == '0)
-  `PLC_ASSERT(a_queue_room, result_push |-> queue_count_q < (QUEUE_W + 1)'(QUEUE_DEPTH) || far_fire)
+  `PLC_ASSERT(a_queue_room, queue_push |-> queue_count_q < (QUEUE_W + 1)'(QUEUE_DEPTH) || far_fire)
+  `PLC_ASSERT(a_one_push, !(result_push && issue_direct))
   `PLC_ASSERT(a_result_kind, !(fwd_wait_i && fwd_hit_i))
   // A record decided after the MSHR is never used, because it can only evict the MSHR's own
   // allocation
