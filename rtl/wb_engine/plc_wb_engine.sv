@@ -391,7 +391,8 @@ module plc_wb_engine
   // Order far writes of one line
   // Each new entry looks up the youngest older record that still has to write its line, and
   // waits for the B of that record's entry. Groups of one set read out in age order, so the
-  // older entry already exists.
+  // older entry already exists. The mask keeps only live groups, because a slot taken in this
+  // cycle still has its old bit in the age rows.
   logic ord_valid_q;
   logic [WBB_IDX_W-1:0] ord_entry_q[3];
   logic [TAG_W-1:0] ord_tag_q;
@@ -419,7 +420,7 @@ module plc_wb_engine
       ord_tag_q <= b_tag_q;
       ord_set_q <= group_set_q[b_group_q];
       ord_line_q <= b_line_q;
-      ord_mask_q <= older_q[b_group_q];
+      ord_mask_q <= older_q[b_group_q] & live_q;
     end
     ord_entry_q[1] <= ord_entry_q[0];
     ord_entry_q[2] <= ord_entry_q[1];
