@@ -57,7 +57,7 @@ module plc_wb_match
         if (record_hit[g][t]) group_victim[g] |= WAY_W'(t);
       end
       group_hit[g] = query_mask_i[g] && live_i[g] && set_i[g] == query_set_i && record_hit[g] != '0;
-      if (group_hit[g] && !$onehot(record_hit[g])) victims_unique = 1'b0;
+      if ((record_hit[g] & (record_hit[g] - 1'b1)) != '0) victims_unique = 1'b0;
     end
   end
 
