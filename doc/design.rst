@@ -221,14 +221,14 @@ is used, because an older one can hold data that a later write replaced (review 
        read-out or has ended, then it is looked up again. The other lines of the MSHR
        keep issuing.
 
-A look-up takes four cycles from the pick of the far read. A read whose MSHR has no older
-live group skips it while no other look-up is in flight, so a quiet slice keeps its far
-read latency. The record match is a CAM
-over the record registers in two stages (tag, set and line, then the youngest group), and
-the third stage finds the entry by group, victim and line among the open write-back
-buffer entries. The read then waits in an eight-entry queue for the far scheduler. The
-far read look-up and the per-line order look-up each have their own CAM, so one far read
-and one read-out are looked up every cycle.
+A look-up takes four cycles from the pick of the far read. The record match is a CAM over
+the record registers in two stages (tag, set and line, then the youngest group), and the
+third stage finds the entry by group, victim and line among the open write-back buffer
+entries. The read then waits in an eight-entry queue for the far scheduler. A read whose
+MSHR has no older live group skips the look-up while no other look-up is in flight, so a
+quiet slice keeps its far read latency. The far read look-up and the per-line order
+look-up each have their own CAM, so one far read and one read-out are looked up every
+cycle.
 
 The far scheduler takes a forwarded read with a far read buffer entry, like any far read,
 and puts it in a four-entry copy queue instead of on AR. The head of the queue waits until

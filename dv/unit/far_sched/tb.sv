@@ -956,7 +956,7 @@ module tb;
     fwd_beside_r = 0;
     run(6000);
     drain(5000);
-    $display("  %0d forwards copied, %0d accepted before their line was filled, %0d copies held by an R beat",
+    $display("  %0d forwards copied, %0d taken before their line was filled, %0d held by an R beat",
              fwd_filled_count - count_start, fwd_early, fwd_beside_r);
     check(fwd_filled_count - count_start > 1000, "forwards copied under full R traffic");
     check(fwd_early > 100, "forwards waited for their line");
