@@ -7,7 +7,7 @@ module tb;
   localparam int unsigned MAX_CYCLES = 400000;
   localparam int unsigned TEST_SETS = 4;
   localparam int unsigned TAG_POOL = 6;
-  localparam int unsigned WB_LAG = MSHRS + 6;
+  localparam int unsigned WB_LAG = MSHRS + 12;
   localparam logic [SLICE_W-1:0] SLICE = 3'd5;
 
   logic clk = 1'b0;
@@ -33,10 +33,17 @@ module tb;
   logic [MSHRS-1:0] chain_go;
   logic [MSHRS-1:0] chain_done;
   logic [GROUPS-1:0] grp_live;
-  logic wbq_valid;
-  logic [SB_ADDR_W-1:0] wbq_sb;
-  logic [GROUPS-1:0] wbq_mask;
-  logic wbq_busy;
+  logic [GROUPS-1:0] grp_read;
+  logic fwd_query_valid;
+  logic [SB_ADDR_W-1:0] fwd_query_sb;
+  logic [LINE_W-1:0] fwd_query_line;
+  logic [GROUPS-1:0] fwd_query_mask;
+  logic fwd_wait;
+  logic fwd_hit;
+  logic [WBB_IDX_W-1:0] fwd_wbb;
+  logic [GROUP_W-1:0] fwd_group;
+  logic far_rd_fwd;
+  logic [WBB_IDX_W-1:0] far_rd_wbb;
   logic [FRB_IDX_W:0] frb_free;
   logic far_rd_valid;
   far_rd_req_t far_rd;
@@ -102,13 +109,20 @@ module tb;
       .chain_mshr_go_i    (chain_go),
       .chain_mshr_done_o  (chain_done),
       .grp_live_i         (grp_live),
-      .wbq_valid_o        (wbq_valid),
-      .wbq_sb_o           (wbq_sb),
-      .wbq_mask_o         (wbq_mask),
-      .wbq_busy_i         (wbq_busy),
+      .grp_read_i         (grp_read),
+      .fwd_query_valid_o  (fwd_query_valid),
+      .fwd_query_sb_o     (fwd_query_sb),
+      .fwd_query_line_o   (fwd_query_line),
+      .fwd_query_mask_o   (fwd_query_mask),
+      .fwd_wait_i         (fwd_wait),
+      .fwd_hit_i          (fwd_hit),
+      .fwd_wbb_i          (fwd_wbb),
+      .fwd_group_i        (fwd_group),
       .frb_free_i         (frb_free),
       .far_rd_valid_o     (far_rd_valid),
       .far_rd_o           (far_rd),
+      .far_rd_fwd_o       (far_rd_fwd),
+      .far_rd_wbb_o       (far_rd_wbb),
       .far_rd_ready_i     (far_rd_ready),
       .far_fill_valid_i   (far_fill_valid),
       .far_fill_i         (far_fill),
@@ -360,12 +374,35 @@ module tb;
     return 1'b0;
   endfunction
 
-  // Write-back engine answer
-  always_comb begin
-    wbq_busy = 1'b0;
-    for (int g = 0; g < GROUPS; g++) begin
-      if (wbq_mask[g] && glive[g] && gsb[g] == wbq_sb) wbq_busy = 1'b1;
+  // Write-back engine look-up, answered three cycles after the query
+  // A line of a super-block with an older live group waits for one of those groups. The
+  // groups of this model hold no data, so nothing is forwarded and no read-out is reported.
+  logic [GROUPS-1:0] look_match_q[2];
+
+  function automatic logic [GROUPS-1:0] still_live(input logic [GROUPS-1:0] match);
+    for (int unsigned g = 0; g < GROUPS; g++) match[g] = match[g] && glive[g];
+    return match;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [GROUPS-1:0] match;
+    logic [GROUPS-1:0] last;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      match[g] = fwd_query_valid && fwd_query_mask[g] && glive[g] && gsb[g] == fwd_query_sb;
     end
+    look_match_q[0] <= match;
+    look_match_q[1] <= still_live(look_match_q[0]);
+    last = still_live(look_match_q[1]);
+    fwd_wait <= last != '0;
+    fwd_group <= '0;
+    for (int unsigned g = 0; g < GROUPS; g++) if (last[g]) fwd_group <= GROUP_W'(g);
+  end
+
+  assign fwd_hit  = 1'b0;
+  assign fwd_wbb  = '0;
+  assign grp_read = '0;
+
+  always_comb begin
     for (int g = 0; g < GROUPS; g++) grp_live[g] = glive[g];
   end
 
@@ -774,8 +811,18 @@ module tb;
           int unsigned f;
           x = mm[m];
           check(!wb_blocked(x), $sformatf("far read of MSHR %0d before an older group retired", m));
-          check(x.far_lines.size() != 0 && far_rd.line == LINE_W'(x.far_lines[0]), $sformatf(
-                "MSHR %0d far read of line %0d out of order", m, far_rd.line));
+          // A line sent back by its look-up returns after the others
+          begin
+            int at;
+            at = -1;
+            foreach (x.far_lines[i]) if (far_rd.line == LINE_W'(x.far_lines[i])) at = i;
+            check(at >= 0, $sformatf("MSHR %0d far read of line %0d not due", m, far_rd.line));
+            if (at > 0) begin
+              x.far_lines.delete(at);
+              x.far_lines.push_front(int'(far_rd.line));
+            end
+          end
+          check(!far_rd_fwd, "forward without a write-back buffer hit");
           check(far_rd.line_addr == {x.op.tag, x.op.set, SLICE, far_rd.line}, $sformatf(
                 "far address %h is wrong", far_rd.line_addr));
           if (x.far_lines.size() != 0) void'(x.far_lines.pop_front());
