@@ -97,34 +97,63 @@ run_unit() {
 run_top() {
   local list=${REGRESSION:-dv/tests/cases/regression.txt}
   [ -f "$list" ] || { echo "FAIL  top (no $list)"; failed=$((failed + 1)); failures+=("top"); return; }
-  local built=" " test seed defs args tag dir n=0
-  local -a names keys cmds logfiles
+  local par=${PAR:-2} test seed defs args tag i n=0 runs=0
+  local -a tags tag_defs run_test run_seed run_defs run_args run_tag names keys cmds logfiles
+  local -A known_tag broken
+
+  # Read the list and collect the geometries
   while read -r test seed defs args; do
     case "$test" in ''|'#'*) continue ;; esac
     [ "$defs" = "-" ] && defs=""
     [ "$args" = "-" ] && args=""
     tag=$(echo "top $defs" | tr -c 'A-Za-z0-9\n' '_' | sed 's/__*/_/g; s/_$//')
-    dir=$build/$tag
-    if [[ "$built" != *" $tag "* && "$built" != *" $tag:failed "* ]]; then
-      # shellcheck disable=SC2086
-      if build_bin "$tag" tb_top "$dir" -f dv/tb/tb.f $defs; then
-        built="$built$tag "
-      else
-        built="$built$tag:failed "
-      fi
+    if [ -z "${known_tag[$tag]:-}" ]; then
+      known_tag[$tag]=1
+      tags+=("$tag")
+      tag_defs+=("$defs")
     fi
-    [[ "$built" == *" $tag:failed "* ]] && continue
-    names[n]="$test seed $seed ${defs:-default}"
-    keys[n]=$test:$seed
-    logfiles[n]=$logs/${test}_${seed}_$tag.log
-    cmds[n]="$dir/Vtb_top +test=$test +seed=$seed $args > ${logfiles[n]} 2>&1; echo \$? > ${logfiles[n]}.rc"
-    n=$((n + 1))
+    run_test[runs]=$test
+    run_seed[runs]=$seed
+    run_defs[runs]=$defs
+    run_args[runs]=$args
+    run_tag[runs]=$tag
+    runs=$((runs + 1))
   done < "$list"
 
+  # Build every geometry, sharing the cores between the builds that run together
+  local build_jobs=$(((jobs + par - 1) / par))
+  echo "build: ${#tags[@]} top-level geometries, $par at a time"
+  for ((i = 0; i < ${#tags[@]}; i++)); do
+    mkdir -p "$build/${tags[i]}"
+    printf '%s\0' "verilator --binary --assert --timing -Wno-fatal -j $build_jobs -CFLAGS -O1 \
+      -f dv/tb/tb.f ${tag_defs[i]} --top-module tb_top -Mdir $build/${tags[i]} \
+      > $logs/build_${tags[i]}.log 2>&1; echo \$? > $logs/build_${tags[i]}.rc"
+  done | xargs -0 -P "$par" -I{} bash -c '{}'
+  for tag in "${tags[@]}"; do
+    if [ "$(cat "$logs/build_$tag.rc" 2>/dev/null || echo 1)" != 0 ]; then
+      echo "FAIL  build_$tag (see $logs/build_$tag.log)"
+      tail -n 15 "$logs/build_$tag.log" | sed 's/^/      /'
+      failed=$((failed + 1))
+      failures+=("build_$tag")
+      broken[$tag]=1
+    fi
+  done
+
+  # Queue the runs of every geometry that built
+  for ((i = 0; i < runs; i++)); do
+    tag=${run_tag[i]}
+    [ -n "${broken[$tag]:-}" ] && continue
+    names[n]="${run_test[i]} seed ${run_seed[i]} ${run_defs[i]:-default}"
+    keys[n]=${run_test[i]}:${run_seed[i]}
+    logfiles[n]=$logs/${run_test[i]}_${run_seed[i]}_$tag.log
+    cmds[n]="$build/$tag/Vtb_top +test=${run_test[i]} +seed=${run_seed[i]} ${run_args[i]} > ${logfiles[n]} 2>&1; echo \$? > ${logfiles[n]}.rc"
+    n=$((n + 1))
+  done
+
   # Run the tests in parallel, then report them in list order
-  echo "run:   $n top-level tests, ${PAR:-2} at a time"
+  echo "run:   $n top-level tests, $par at a time"
   for ((i = 0; i < n; i++)); do printf '%s\0' "${cmds[i]}"; done |
-    xargs -0 -P "${PAR:-2}" -I{} bash -c '{}'
+    xargs -0 -P "$par" -I{} bash -c '{}'
   for ((i = 0; i < n; i++)); do
     record "${names[i]}" "$(cat "${logfiles[i]}.rc" 2>/dev/null || echo 1)" "${logfiles[i]}" "${keys[i]}"
   done
