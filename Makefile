@@ -52,10 +52,11 @@ test-top:
 test-ref:
 	@bash dv/scripts/run_tests.sh ref
 
-# Structural checks of the whole design in Yosys
+# Structural checks of the simulation and synthesis views in Yosys
+# The synthesis view reads the RAM macros from the ASAP7 platform in FLOW_HOME.
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	@$(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 	@echo "elab: passed"
 
 # Mutant table against the unit and top-level tests

@@ -59,14 +59,14 @@ guides. All of them are in `doc/`.
 ## Build and test
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and, for the models,
-rumur (Debian package `rumur`). `make synth` also needs OpenROAD-flow-scripts in
-`FLOW_HOME`. Run every target from the repository root. Build output goes to `build/`, or
+rumur (Debian package `rumur`). `make elab` and `make synth` also need
+OpenROAD-flow-scripts in `FLOW_HOME`, for the ASAP7 RAM macro libraries. Run every target from the repository root. Build output goes to `build/`, or
 to the folder you give in `BUILD`.
 
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default, `tags16`, `sb32` and `small` builds |
-| `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
+| `make elab` | Yosys reads the simulation and synthesis views of the whole design and checks for latches, loops and bad drivers |
 | `make test` | Reference model self-test, unit testbenches and the top-level regression |
 | `make formal` | Five SymbiYosys proofs and one cover task of the victim selector |
 | `make mutants` | The mutant table (31 rows), each row run against its own test |
