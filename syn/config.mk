@@ -28,6 +28,9 @@ export SYNTH_ARGS = -noabc
 # Map each module on its own, because abc did not finish the flattened slice in 90 minutes
 export SYNTH_HIERARCHICAL ?= 1
 
+# Use the short area script, because the speed script did not finish the slice
+export ABC_AREA ?= 1
+
 # RAM macros
 PLC_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
              fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
