@@ -21,16 +21,25 @@ def read(folder, name):
     return path.read_text().splitlines()
 
 
+# Read the whole-design table, which follows the design hierarchy when modules are kept
 def cell_counts(lines):
+    modules = [number for number, line in enumerate(lines) if re.match(r"^=== .* ===$", line)]
+    hierarchy = [number for number in modules if lines[number] == "=== design hierarchy ==="]
+    if hierarchy:
+        first = hierarchy[0]
+    elif len(modules) == 1:
+        first = modules[0]
+    else:
+        fail("synth_stat.txt has several modules and no design hierarchy")
     total = None
     types = {}
-    for number, line in enumerate(lines, 1):
+    for number, line in enumerate(lines[first:], first + 1):
         if total is None:
             match = re.match(r"^\s*(\d+)\s+\S+\s+cells$", line)
             if match:
                 total = int(match.group(1))
             continue
-        if not line.strip():
+        if not line.strip() or re.match(r"^\s*\d+\s+\S+\s+submodules$", line):
             break
         match = re.match(r"^\s*(\d+)\s+[\d.E+-]+\s+(\S+)$", line)
         if not match:
@@ -38,6 +47,8 @@ def cell_counts(lines):
         types[match.group(2)] = int(match.group(1))
     if total is None or not types:
         fail("synth_stat.txt has no cell table")
+    if sum(types.values()) != total:
+        fail(f"synth_stat.txt cell types add up to {sum(types.values())}, not {total}")
     return total, types
 
 
@@ -67,8 +78,10 @@ def register(name):
     return re.sub(r"\[\d+\]", "", name)
 
 
-def unit(name):
-    return name.split(".")[0] if "." in name else "top"
+# Name the unit of a pin or instance, and count the rest as top level
+def unit(name, units):
+    first = re.split(r"[/.]", name)[0]
+    return first if first in units and first != name else "top"
 
 
 def paths(lines):
@@ -130,7 +143,7 @@ def main():
     print(f"failing endpoints: {len(failing)}")
     by_unit = {}
     for line in failing:
-        name = unit(line.split()[0])
+        name = unit(line.split()[0], registers)
         by_unit[name] = by_unit.get(name, 0) + 1
     for name, count in sorted(by_unit.items(), key=lambda item: -item[1]):
         print(f"  {name}: {count}")

@@ -31,12 +31,14 @@ report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end 
   > $reports/sta_endpoints.txt
 
 # Count registers per unit
+# A unit is the first level of the hierarchy, whether kept as a module or flattened.
 puts "sta: counting registers"
 set units [dict create]
 foreach cell [all_registers -cells] {
   set name [get_full_name $cell]
-  if {[string first . $name] > 0} {
-    dict incr units [lindex [split $name .] 0]
+  set parts [split $name /.]
+  if {[llength $parts] > 1} {
+    dict incr units [lindex $parts 0]
   } else {
     dict incr units top
   }
