@@ -14,26 +14,31 @@ module plc_ram_1p #(
 );
 
   // Macro choice
+  // Each tiling is charged the macros' footprint with the 2 um placement halo, which
+  // favours a few wide macros over many narrow ones and keeps the address fanout low.
   localparam int unsigned CHOICES = 5;
   localparam int unsigned CHOICE_DEPTH[CHOICES] = '{256, 64, 2048, 128, 256};
   localparam int unsigned CHOICE_WIDTH[CHOICES] = '{256, 256, 39, 64, 32};
+  localparam int unsigned CHOICE_X_NM[CHOICES] = '{33250, 33250, 20330, 16720, 8360};
+  localparam int unsigned CHOICE_Y_NM[CHOICES] = '{84000, 46800, 166600, 21600, 42000};
+  localparam int unsigned HALO_NM = 2000;
 
   function automatic int unsigned pick();
-    longint unsigned best_bits;
+    longint unsigned best_area;
     int unsigned best_tiles;
     int unsigned best;
     best = 0;
-    best_bits = '1;
+    best_area = '1;
     best_tiles = '1;
     for (int i = 0; i < CHOICES; i++) begin
       int unsigned tiles;
-      longint unsigned bits;
+      longint unsigned area;
       tiles = ((WIDTH + CHOICE_WIDTH[i] - 1) / CHOICE_WIDTH[i]) *
           ((DEPTH + CHOICE_DEPTH[i] - 1) / CHOICE_DEPTH[i]);
-      bits = longint'(tiles) * CHOICE_WIDTH[i] * CHOICE_DEPTH[i];
-      if (bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
+      area = longint'(tiles) * (CHOICE_X_NM[i] + 2 * HALO_NM) * (CHOICE_Y_NM[i] + 2 * HALO_NM);
+      if (area < best_area || (area == best_area && tiles < best_tiles)) begin
         best = i;
-        best_bits = bits;
+        best_area = area;
         best_tiles = tiles;
       end
     end

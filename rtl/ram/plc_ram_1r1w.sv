@@ -15,27 +15,33 @@ module plc_ram_1r1w #(
 );
 
   // Macro choice
+  // Each tiling is charged the macros' footprint with the 2 um placement halo, which
+  // favours a few large register files over many small ones.
   localparam int unsigned CHOICES = 4;
   localparam int unsigned CHOICE_DEPTH[CHOICES] = '{128, 64, 32, 2048};
   localparam int unsigned CHOICE_WIDTH[CHOICES] = '{64, 64, 46, 39};
+  localparam int unsigned CHOICE_X_NM[CHOICES] = '{8360, 8360, 6080, 20330};
+  localparam int unsigned CHOICE_Y_NM[CHOICES] = '{33600, 28000, 16800, 166600};
+  localparam int unsigned HALO_NM = 2000;
   localparam int unsigned MAX_REGFILE_TILES = 64;
 
   function automatic int unsigned pick();
-    longint unsigned best_bits;
+    longint unsigned best_area;
     int unsigned best_tiles;
     int unsigned best;
     best = 3;
-    best_bits = '1;
+    best_area = '1;
     best_tiles = '1;
     for (int i = 0; i < 3; i++) begin
       int unsigned tiles;
-      longint unsigned bits;
+      longint unsigned area;
       tiles = ((WIDTH + CHOICE_WIDTH[i] - 1) / CHOICE_WIDTH[i]) *
           ((DEPTH + CHOICE_DEPTH[i] - 1) / CHOICE_DEPTH[i]);
-      bits = longint'(tiles) * CHOICE_WIDTH[i] * CHOICE_DEPTH[i];
-      if (tiles <= MAX_REGFILE_TILES && (bits < best_bits || (bits == best_bits && tiles < best_tiles))) begin
+      area = longint'(tiles) * (CHOICE_X_NM[i] + 2 * HALO_NM) * (CHOICE_Y_NM[i] + 2 * HALO_NM);
+      if (tiles <= MAX_REGFILE_TILES &&
+          (area < best_area || (area == best_area && tiles < best_tiles))) begin
         best = i;
-        best_bits = bits;
+        best_area = area;
         best_tiles = tiles;
       end
     end
