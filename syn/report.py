@@ -84,7 +84,7 @@ def unit(name, units):
     return first if first in units and first != name else "top"
 
 
-def paths(lines):
+def paths(lines, name="sta_paths.txt"):
     result = []
     path = None
     for number, line in enumerate(lines, 1):
@@ -102,14 +102,19 @@ def paths(lines):
             try:
                 path["slack"] = float(line.split()[0])
             except ValueError:
-                fail(f"sta_paths.txt line {number} can't be parsed: {line.strip()}")
+                fail(f"{name} line {number} can't be parsed: {line.strip()}")
             if "end" not in path or not path["arrived"]:
-                fail(f"sta_paths.txt path ending at line {number} is incomplete")
+                fail(f"{name} path ending at line {number} is incomplete")
             result.append(path)
             path = None
-    if not result:
+    if not result and name == "sta_paths.txt":
         fail("sta_paths.txt has no paths")
     return result
+
+
+# Name the module instance that holds a path's endpoint
+def owner(instance):
+    return "/".join(instance.split("/")[:-1]) or "top"
 
 
 # Count the cells between the launching register or port and the capturing pin
@@ -125,6 +130,9 @@ def main():
     worst = paths(read(folder, "sta_paths.txt"))
     failing = [line for line in read(folder, "sta_endpoints.txt") if "VIOLATED" in line]
     registers = unit_registers(read(folder, "sta_units.txt"))
+    modules = paths(read(folder, "sta_modules.txt"), "sta_modules.txt")
+    if failing and not modules:
+        fail("sta_modules.txt has no paths, but some endpoints fail")
 
     # Print cells and macros
     macros = {name: count for name, count in types.items() if MACRO.match(name)}
@@ -159,6 +167,13 @@ def main():
         print(f"  {path['slack']:8.1f} {depth(path):3d}  {path['start']}  ->  {path['end']}")
         if len(seen) == 10:
             break
+
+    # Print the worst path into each failing module
+    if modules:
+        print("worst path of each failing module (slack ps, depth, module, start, end):")
+        for path in sorted(modules, key=lambda path: path["slack"]):
+            print(f"  {path['slack']:8.1f} {depth(path):3d}  {owner(path['end'])}  "
+                  f"{path['start']}  ->  {path['end']}")
 
     # Fail on missing constraints
     if problems:

@@ -30,6 +30,24 @@ report_checks -path_delay max -group_path_count 200 -digits 1 -no_line_splits \
 report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end -digits 1 \
   > $reports/sta_endpoints.txt
 
+# Report the worst path into each module instance with failing endpoints
+puts "sta: reporting the worst path of each failing module"
+set worst [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+                -slack_max 0] {
+  set pin [get_property $path endpoint]
+  set slack [get_property $path slack]
+  set owner [join [lrange [split [get_full_name $pin] /] 0 end-2] /]
+  if {![dict exists $worst $owner] || $slack < [lindex [dict get $worst $owner] 1]} {
+    dict set worst $owner [list $pin $slack]
+  }
+}
+close [open $reports/sta_modules.txt w]
+dict for {owner entry} $worst {
+  report_checks -path_delay max -to [lindex $entry 0] -digits 1 -no_line_splits \
+    >> $reports/sta_modules.txt
+}
+
 # Count registers per unit
 # A unit is the first level of the hierarchy, whether kept as a module or flattened.
 puts "sta: counting registers"
