@@ -19,9 +19,9 @@ module plc_ram_1p #(
   localparam int unsigned CHOICES = 5;
   localparam int unsigned CHOICE_DEPTH[CHOICES] = '{256, 64, 2048, 128, 256};
   localparam int unsigned CHOICE_WIDTH[CHOICES] = '{256, 256, 39, 64, 32};
-  localparam int unsigned CHOICE_X_NM[CHOICES] = '{33250, 33250, 20330, 16720, 8360};
-  localparam int unsigned CHOICE_Y_NM[CHOICES] = '{84000, 46800, 166600, 21600, 42000};
-  localparam int unsigned HALO_NM = 2000;
+  localparam longint unsigned CHOICE_X_NM[CHOICES] = '{33250, 33250, 20330, 16720, 8360};
+  localparam longint unsigned CHOICE_Y_NM[CHOICES] = '{84000, 46800, 166600, 21600, 42000};
+  localparam longint unsigned HALO_NM = 2000;
 
   function automatic int unsigned pick();
     longint unsigned best_area;

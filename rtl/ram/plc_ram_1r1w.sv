@@ -20,9 +20,9 @@ module plc_ram_1r1w #(
   localparam int unsigned CHOICES = 4;
   localparam int unsigned CHOICE_DEPTH[CHOICES] = '{128, 64, 32, 2048};
   localparam int unsigned CHOICE_WIDTH[CHOICES] = '{64, 64, 46, 39};
-  localparam int unsigned CHOICE_X_NM[CHOICES] = '{8360, 8360, 6080, 20330};
-  localparam int unsigned CHOICE_Y_NM[CHOICES] = '{33600, 28000, 16800, 166600};
-  localparam int unsigned HALO_NM = 2000;
+  localparam longint unsigned CHOICE_X_NM[CHOICES] = '{8360, 8360, 6080, 20330};
+  localparam longint unsigned CHOICE_Y_NM[CHOICES] = '{33600, 28000, 16800, 166600};
+  localparam longint unsigned HALO_NM = 2000;
   localparam int unsigned MAX_REGFILE_TILES = 64;
 
   function automatic int unsigned pick();
