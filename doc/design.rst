@@ -328,3 +328,110 @@ from the upstream AR handshake.
 
 A near R beat that does not head its ID is written into the response buffer and read out
 in turn, which adds a cycle.
+
+Synthesis
+=========
+
+RAM macros
+----------
+
+Under ``SYNTHESIS``, ``plc_ram_1p`` and ``plc_ram_1r1w`` place every array over 4,096
+bits in ASAP7 macros, tiled in rows and columns: fakeram macros for the one-port wrapper
+and fakeregfile macros for the two-port wrapper. The wrapper picks the macro whose tiling
+has the smallest footprint, counting each macro at its LEF size plus the 2 um placement
+halo on every side. A choice by bit count alone favours many narrow macros, which cost
+area in halos and put one pin per macro on the address and enable nets. A two-port array
+that would need more than 64 register files falls back to the one-port 2048x39 RAM, and
+such an array must never be read and written in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 30 18
+
+   * - Array
+     - Words x bits
+     - Macro
+     - Macros
+   * - Tag bank (each of eight)
+     - 256 x 1,488
+     - ``fakeram7_256x256``
+     - 6
+   * - Predictor history table
+     - 512 x 320
+     - ``fakeram7_128x64``
+     - 20
+   * - Far read buffer
+     - 160 x 512
+     - ``fakeregfile_128x64``
+     - 16
+   * - Response buffer
+     - 256 x 512
+     - ``fakeregfile_128x64``
+     - 16
+   * - Write-back buffer
+     - 192 x 512
+     - ``fakeregfile_128x64``
+     - 16
+   * - Far read information
+     - 160 x 52
+     - ``fakeregfile_128x64``
+     - 2
+   * - Far write information
+     - 192 x 42
+     - ``fakeregfile_128x64``
+     - 2
+   * - Write-data buffer
+     - 32 x 576
+     - ``fakeregfile_32x46``
+     - 13
+   * - Move buffer
+     - 16 x 512
+     - ``fakeregfile_32x46``
+     - 12
+   * - Victim layouts
+     - 16 x 1,088
+     - ``fakeregfile_32x46``
+     - 24
+
+The default build holds 169 macros. The macro tiling is not simulated by the tests,
+which run the behavioral arrays.
+
+Elaboration checks
+------------------
+
+``make elab`` reads the slice twice in Yosys through slang. The simulation view is read
+without ``SYNTHESIS``. The synthesis view is read as the flow reads it, with
+``SYNTHESIS`` defined, the hierarchy kept, and the macros listed in ``syn/config.mk``
+read as blackboxes from their liberty files in
+``$FLOW_HOME/platforms/asap7/lib/NLDM``. Each view must pass ``hierarchy -check`` and
+``check -assert`` after ``proc``, and must contain no latch. slang ties a variable that
+nothing assigns to x through a buffer, so ``check`` counts it as driven. The elaboration
+therefore also fails on every buffer fed by an all-x constant and names the signal. It
+fails as well when ``FLOW_HOME`` is not set or a macro library is missing.
+
+Undriven bits in the write-back engine
+--------------------------------------
+
+The synthesis log reports 11 bits of an internal wire of ``plc_wb_engine`` as used but
+undriven. The warning does not point to an RTL fault. ``group_set_q`` is inferred as a
+memory, and ``far_wr_o`` loads ``group_set_q[send_info.group]`` together with other
+fields under one enable. Yosys ``memory_dff`` moves the 11 register bits that hold the
+array read into a synchronous read port. The rest of the ``far_wr_o`` register stays, and
+those 11 bits are left in it with their outputs disconnected and their inputs on the old
+asynchronous read data, which has lost its driver. The bits drive nothing and the next
+optimization removes them, so the later checks in the same log and the check of the
+mapped netlist (``synth_check.txt``) report no problem. The warning also appears with
+``plc_wb_engine`` synthesized alone, and with a five-line module that loads an array read
+and another signal into one enabled register (Yosys 0.69).
+
+Timing
+------
+
+``make synth`` runs the synthesis step of OpenROAD-flow-scripts with the slang front end,
+maps each large module on its own and uses the flow's area script for ABC. OpenSTA then
+times the netlist at the slow corner (WC) and 333 MHz, on data pins only. This is timing
+before placement, with no wire load, an ideal clock, and no buffering of high-fanout nets
+beyond the chains of small buffers that ABC inserts. A net that drives many macro pins is
+therefore much slower here than after the repair in the floorplan step. Besides the 200
+worst paths, the reports give the worst path into each module that has a failing
+endpoint (``sta_modules.txt``).

@@ -60,8 +60,9 @@ guides. All of them are in `doc/`.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and, for the models,
 rumur (Debian package `rumur`). `make elab` and `make synth` also need
-OpenROAD-flow-scripts in `FLOW_HOME`, for the ASAP7 RAM macro libraries. Run every target from the repository root. Build output goes to `build/`, or
-to the folder you give in `BUILD`.
+OpenROAD-flow-scripts in `FLOW_HOME`, for the ASAP7 RAM macro libraries. Run every target
+from the repository root. Build output goes to `build/`, or to the folder you give in
+`BUILD`.
 
 | Command | What it does |
 | --- | --- |
