@@ -131,6 +131,8 @@ def main():
     failing = [line for line in read(folder, "sta_endpoints.txt") if "VIOLATED" in line]
     registers = unit_registers(read(folder, "sta_units.txt"))
     modules = paths(read(folder, "sta_modules.txt"), "sta_modules.txt")
+    if slack < 0 and not failing:
+        fail("sta_endpoints.txt lists no failing endpoint, but the worst slack is negative")
     if failing and not modules:
         fail("sta_modules.txt has no paths, but some endpoints fail")
 
