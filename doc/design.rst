@@ -338,7 +338,7 @@ RAM macros
 Under ``SYNTHESIS``, ``plc_ram_1p`` and ``plc_ram_1r1w`` place every array over 4,096
 bits in ASAP7 macros, tiled in rows and columns: fakeram macros for the one-port wrapper
 and fakeregfile macros for the two-port wrapper. The wrapper picks the macro whose tiling
-has the smallest footprint, counting each macro at its LEF size plus the 2 um placement
+has the smallest footprint, counting each macro at its LEF size plus the 2 µm placement
 halo on every side. A choice by bit count alone favours many narrow macros, which cost
 area in halos and put one pin per macro on the address and enable nets. A two-port array
 that would need more than 64 register files falls back to the one-port 2048x39 RAM, and

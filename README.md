@@ -116,9 +116,10 @@ and a far latency of 150 cycles.
 | Victim selector proofs | Every task passes | 5 proofs and the cover task pass | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,052,833 states (pipeline) | `make model` |
 | Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
-| Cell count, whole slice | None stated | not measured (see known issues) | `make synth` |
-| Macro count, whole slice | None stated | not measured (see known issues) | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | not measured (see known issues) | `make synth` |
+| Cell count, whole slice | None stated | 710,695 cells, 248,937 µm² | `make synth` |
+| Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 20 fakeram7_128x64, 52 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | -4,225.7 ps (missed), 7,851 failing endpoints, all in the response scheduler | `make synth` |
+| Worst paths, whole slice | None stated | `plc_resp_order` (read order) `pending_q` to `next_q`, -4,225.7 ps. The same start to the response buffer read enable, -3,830.2 ps, and to `plc_resp_sched` `inflight_resp_q`, -3,610.8 ps | `make synth` |
 | Victim selector alone | Not negative at 333 MHz | 50,632 cells, worst slack +1,033.7 ps | `syn/synth.sh` on that unit alone (`DESIGN_NAME` and `PLC_FILE_LIST` set to it) |
 
 ## Known issues
@@ -137,12 +138,14 @@ and a far latency of 150 cycles.
   being written back waits for the far B, so `FAR_FORWARDS` stays at zero.
 - Per-row batching is not built. The near scheduler issues the oldest ready read and the
   oldest ready write without preferring the open row.
-- `make synth` has not produced whole-slice figures. Flat mapping of the slice did not
-  finish in 90 minutes, because abc met about 665,000 gates. The tag-bank write buffers,
-  which held half of all flip-flops, were then cut from 4 to 2 entries per bank, and the
-  flow now maps each module on its own (`SYNTH_HIERARCHICAL`). The first such run had
-  not finished when these results were written. Only the victim selector has been
-  synthesized and timed alone.
+- The slice misses 333 MHz in `make synth` with a worst setup slack of -4,225.7 ps at the
+  slow corner. Every failing endpoint lies in the response scheduler. The worst paths
+  start in the round-robin pick of the read `plc_resp_order`, which is mapped as a chain
+  of 256 priority steps, and go on through the issued entry's successor or the response
+  buffer read in the same cycle. The figures are timing before placement, with no wire
+  load, an ideal clock and unbuffered high-fanout nets. Synthesis of the whole slice takes
+  about an hour with each large module mapped on its own and the flow's area script for
+  ABC, because the speed script did not finish.
 - The message model checks far writes of one line with the architecture's per-line rule.
   The RTL keeps that order differently (the whole MSHR waits for older victim groups of
   its super-block), and the model has not been changed to the RTL's rule.
