@@ -21,16 +21,25 @@ def read(folder, name):
     return path.read_text().splitlines()
 
 
+# Read the whole-design table, which follows the design hierarchy when modules are kept
 def cell_counts(lines):
+    modules = [number for number, line in enumerate(lines) if re.match(r"^=== .* ===$", line)]
+    hierarchy = [number for number in modules if lines[number] == "=== design hierarchy ==="]
+    if hierarchy:
+        first = hierarchy[0]
+    elif len(modules) == 1:
+        first = modules[0]
+    else:
+        fail("synth_stat.txt has several modules and no design hierarchy")
     total = None
     types = {}
-    for number, line in enumerate(lines, 1):
+    for number, line in enumerate(lines[first:], first + 1):
         if total is None:
             match = re.match(r"^\s*(\d+)\s+\S+\s+cells$", line)
             if match:
                 total = int(match.group(1))
             continue
-        if not line.strip():
+        if not line.strip() or re.match(r"^\s*\d+\s+\S+\s+submodules$", line):
             break
         match = re.match(r"^\s*(\d+)\s+[\d.E+-]+\s+(\S+)$", line)
         if not match:
@@ -38,6 +47,8 @@ def cell_counts(lines):
         types[match.group(2)] = int(match.group(1))
     if total is None or not types:
         fail("synth_stat.txt has no cell table")
+    if sum(types.values()) != total:
+        fail(f"synth_stat.txt cell types add up to {sum(types.values())}, not {total}")
     return total, types
 
 
@@ -67,11 +78,13 @@ def register(name):
     return re.sub(r"\[\d+\]", "", name)
 
 
-def unit(name):
-    return name.split(".")[0] if "." in name else "top"
+# Name the unit of a pin or instance, and count the rest as top level
+def unit(name, units):
+    first = re.split(r"[/.]", name)[0]
+    return first if first in units and first != name else "top"
 
 
-def paths(lines):
+def paths(lines, name="sta_paths.txt"):
     result = []
     path = None
     for number, line in enumerate(lines, 1):
@@ -89,14 +102,19 @@ def paths(lines):
             try:
                 path["slack"] = float(line.split()[0])
             except ValueError:
-                fail(f"sta_paths.txt line {number} can't be parsed: {line.strip()}")
+                fail(f"{name} line {number} can't be parsed: {line.strip()}")
             if "end" not in path or not path["arrived"]:
-                fail(f"sta_paths.txt path ending at line {number} is incomplete")
+                fail(f"{name} path ending at line {number} is incomplete")
             result.append(path)
             path = None
-    if not result:
+    if not result and name == "sta_paths.txt":
         fail("sta_paths.txt has no paths")
     return result
+
+
+# Name the module instance that holds a path's endpoint
+def owner(instance):
+    return "/".join(instance.split("/")[:-1]) or "top"
 
 
 # Count the cells between the launching register or port and the capturing pin
@@ -112,6 +130,11 @@ def main():
     worst = paths(read(folder, "sta_paths.txt"))
     failing = [line for line in read(folder, "sta_endpoints.txt") if "VIOLATED" in line]
     registers = unit_registers(read(folder, "sta_units.txt"))
+    modules = paths(read(folder, "sta_modules.txt"), "sta_modules.txt")
+    if slack < 0 and not failing:
+        fail("sta_endpoints.txt lists no failing endpoint, but the worst slack is negative")
+    if failing and not modules:
+        fail("sta_modules.txt has no paths, but some endpoints fail")
 
     # Print cells and macros
     macros = {name: count for name, count in types.items() if MACRO.match(name)}
@@ -130,7 +153,7 @@ def main():
     print(f"failing endpoints: {len(failing)}")
     by_unit = {}
     for line in failing:
-        name = unit(line.split()[0])
+        name = unit(line.split()[0], registers)
         by_unit[name] = by_unit.get(name, 0) + 1
     for name, count in sorted(by_unit.items(), key=lambda item: -item[1]):
         print(f"  {name}: {count}")
@@ -146,6 +169,13 @@ def main():
         print(f"  {path['slack']:8.1f} {depth(path):3d}  {path['start']}  ->  {path['end']}")
         if len(seen) == 10:
             break
+
+    # Print the worst path into each failing module
+    if modules:
+        print("worst path of each failing module (slack ps, depth, module, start, end):")
+        for path in sorted(modules, key=lambda path: path["slack"]):
+            print(f"  {path['slack']:8.1f} {depth(path):3d}  {owner(path['end'])}  "
+                  f"{path['start']}  ->  {path['end']}")
 
     # Fail on missing constraints
     if problems:
