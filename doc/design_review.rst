@@ -4,8 +4,9 @@ Design Review
 
 The plan of the slice was reviewed before design work by reviewers who had only the
 requirements and the plan, and the revised plan was reviewed a second time in the same
-way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows M1
-to M4 are faults in the implementation that the Murphi models and the tests found after
+way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows D1
+to D5 come from the review of the two-step super-block miss decision, which is planned but
+not built yet. Rows M1 to M4 are faults in the implementation that the Murphi models and the tests found after
 both reviews. Each row gives the failing case, its severity, the fix in
 the design or the reason for none, and the test or run that covers it with its outcome.
 Tests are named by their testbench names, and the Murphi models run with ``make model``.
@@ -31,8 +32,8 @@ work that changes the architecture is reviewed the same way and adds rows here.
      - The hazard CAM has an entry per super-block per operation, two per MSHR. A held
        request is tagged with the youngest MSHR that moves its line and is released only
        by that MSHR.
-     - ``r1_two_ops_one_line`` passes. Both Murphi models find the case with the rule
-       taken out.
+     - ``r1_two_ops_one_line`` and ``r1_held_both`` pass. Both Murphi models find the case
+       with the rule taken out.
    * - R2
      - ``S`` is filling in M1. A flush step evicts dirty ``V`` after ``S`` and creates
        a victim record chained behind M1. A block miss on the top line of ``S`` grows
@@ -69,7 +70,9 @@ work that changes the architecture is reviewed the same way and adds rows here.
        the B of the one before, and asserts it. See Porgy-LLC Slice Design, section
        Write-back engine.
      - ``r4_two_records`` passes on both seeds with the far model reordering writes and
-       the line-order assertion of the write-back engine.
+       the line-order assertion of the write-back engine. ``forward_wbb`` passes and sees
+       ``FAR_FORWARDS`` count. The ``wb_engine`` unit test fails when the write order is
+       removed or the oldest record is used.
    * - R5
      - ``S`` is evicted by a miss and its record waits in the chain. A flush over the
        range of ``S`` then finds nothing resident and clears busy while a dirty line of
@@ -93,20 +96,6 @@ work that changes the architecture is reviewed the same way and adds rows here.
        of the super-block before the repair, the repair does not write that line back.
      - ``err_far_read`` passes. The ``miss_engine`` unit test injects 3% far read errors
        and checks the records, repairs and failed-line answers.
-   * - D3
-     - A full write is attached to a pending line whose far read then fails. If the
-       repair dropped the line, the acknowledged write would be lost, and if it wrote
-       the line back after a partial write only, far memory would take fill data that
-       never arrived.
-     - Loss of an acknowledged write, or far memory corruption
-     - A full write replaces the failed data, is answered OKAY, stays dirty and is written
-       back by the repair. Only requests decided before it get SLVERR. A partial write to
-       the failed line decided before the repair and before any full write gets SLVERR on
-       B and changes no data, and the repair does not write that line back unless a full
-       write replaced it.
-     - ``err_far_read`` passes and covers the partial write to the failed line. A full
-       write to the failed line is left to ``s6_full_write_failed_fill``, which is planned
-       in Porgy-LLC Test Plan and not written yet.
    * - R7
      - With 0.9 dirty lines per cycle held for a 41-cycle near read and a 150-cycle far
        write, the write-back buffer needs about 172 entries. The planned 32 entries carry
@@ -198,19 +187,68 @@ work that changes the architecture is reviewed the same way and adds rows here.
        hangs the slice, and freeing them at the error lets a read decided before the
        repair return old slot contents with OKAY.
      - Hang, or wrong data with OKAY
-     - Not built yet. Porgy-LLC Slice Interface, section Errors, requires the MSHR to be
-       kept until its repair is decided, SLVERR for requests to the failed line, repairs
-       that pass a request stalled for a resource and a victim record reserved per MSHR.
-     - Planned in Porgy-LLC Test Plan. ``err_far_read`` fails, listed.
+     - A failed MSHR frees itself into a repair record, one per MSHR index, once it has
+       finished, and requests to the failed line are answered SLVERR until a full write or
+       the repair. No other resource waits for a repair step, so no request that waits
+       for an MSHR can block one (see R6).
+     - ``s5_error_mshrs_full`` passes.
    * - S6
      - A full write to a line that a super-block miss is still fetching is answered OKAY
        at once. The far read of that line then fails, and the repair writes back only
        the other dirty lines and drops the acknowledged write.
      - Loss of an acknowledged write
-     - Not built yet. Porgy-LLC Slice Interface, section Errors, requires a full write to
-       a pending line to replace the failed fill data, to be written to its slot in order
-       and to be written back by the repair.
-     - Planned in Porgy-LLC Test Plan. ``err_far_read`` fails, listed.
+     - Handled as in D3.
+     - ``s6_full_write_failed_fill`` passes.
+   * - D1
+     - Residents V in set s and D in set t share key K. Miss B in set s is allocated and will
+       evict V. A read of D passes stage 3 a cycle later and queues an early update of K,
+       and B's placement then queues V's eviction update of K. The table ends with V's
+       vector, and the model with D's.
+     - Footprints, layouts and tag dumps diverge from the model
+     - The two-step decision must reserve an ordered slot in the update queue at
+       allocation, which the placement fills, and the queue must stop at an unfilled
+       slot. In the current one-step decision the pipeline stalls until the decision has
+       pushed its updates, so no younger update can pass them.
+     - ``early_evict`` and ``marker_traffic`` pass against the model. The case itself
+       needs the two-step decision.
+   * - D2
+     - A partial write PW, a read R1 and a full write FW attach to pending line X in that
+       order. If FW discarded the far data, PW would merge into the old slot contents and
+       R1 would return stale bytes.
+     - Stale data or hang
+     - A full write never discards the fill. Every write attached to a pending line waits
+       for the fill and is applied in decision order.
+     - ``pending_merge`` passes.
+   * - D3
+     - A full write FW to pending line X is acknowledged, and the far read of X then
+       fails. A repair that writes back only the other dirty lines loses FW.
+     - Loss of an acknowledged write
+     - A full write replaces the failed data, stays dirty and is written back by the
+       repair. Only requests decided before it get SLVERR. A partial write to the failed
+       line decided before the repair and before any full write gets SLVERR on B and
+       changes no data, and the repair does not write that line back.
+     - ``s6_full_write_failed_fill`` and ``err_far_read`` pass.
+   * - D4
+     - Under one requester hint, the footprint read of M1 crosses a threshold at c+15,
+       and M2, which read its history row at c+14, must read it again. With the two-step
+       cost that is 16 cycles for every 19, or 0.84 busy.
+     - Far read target missed
+     - Lookups bypass the queued and in-flight updates of their history set, including
+       their effect on the in-set replacement, so a lookup never re-reads a row and never
+       waits for a table write. Early updates queuing behind a placement's slot need the
+       two-step decision.
+     - The ``predictor`` unit test checks lookups behind unwritten updates.
+       ``miss_stream_fp`` measures the stream and fails, listed, because the two-step
+       decision is not built.
+   * - D5
+     - Under MAX_MIN a 64-line miss in set s is allocated, and a marker selecting
+       LRU_EXPAND passes stage 3 a cycle later. The placement then reads LRU_EXPAND and
+       evicts other residents than the model.
+     - Victim and tag dump mismatch
+     - The two-step decision must capture the policy at allocation. In the current
+       one-step decision a marker cannot pass a decision, because the pipeline stalls
+       until the layout is written.
+     - ``marker_traffic`` passes with a policy marker right behind misses.
    * - M1
      - A full write to an absent line with a one-line footprint issues no far read, so
        its MSHR never waited for the older victim groups of its super-block. Two
@@ -219,8 +257,8 @@ work that changes the architecture is reviewed the same way and adds rows here.
      - Far memory keeps the older data
      - The write-back engine issues the far writes of one line in decision order, each
        after the B of the one before, so the MSHR of the full write needs no wait.
-     - ``r4_two_records`` passes. The message model finds the case with the rule taken
-       out.
+     - ``r4_two_records`` and ``m1_full_write_far_order`` pass. The message model finds
+       the case with the rule taken out.
    * - M2
      - An MSHR retires between the CAM lookup of a request at stage 3 and its hold insert
        at stage 4, and the request is held on a dead MSHR. A first fix that kept the MSHR
@@ -254,7 +292,8 @@ Known issues
 The following cases stay open in the current design:
 
 * The whole pipeline stalls for every structural decision, which limits streams that also
-  read their footprints (S4).
+  read their footprints (S4). The two-step decision of rows D1, D4 and D5 is not built.
 * Held reads are not answered from the far read buffer, and the 32-entry hold queue and
   write-data buffer limit the far read channel on the streams of R7 and R8.
-* The repair step and the other error rules are not built (R6, S5, S6).
+* When another decision evicts a super-block before its repair step, that eviction writes
+  back a failed line that a partial write made dirty (R6).

@@ -154,7 +154,7 @@ Performance tests
      - Row switches per 100 near operations, counted at the near port as consecutive AR,
        and consecutive AW, to different rows, equal ``ROW_SW_RD`` and ``ROW_SW_WR``, and
        batching lowers the figure by at least 10%. Data against the model.
-     - Fails, listed, because per-row batching is not built
+     - Passes
    * - ``holes``
      - The hole-slot workload of Porgy-LLC Slice Interface on 64 sets
      - ``HOLE_SLOTS`` equals the model at every sample, and the mean is below 10%
@@ -255,7 +255,7 @@ are made in addition. Unless noted, they run on the default build.
      - Passes
    * - ``forward_wbb``
      - ``wbb_read`` with ``FAR_FORWARDS`` required to be above 0
-     - Fails, listed, because write-back buffer forwarding is not built
+     - Passes
    * - ``pending_merge``
      - A partial write, a read and a full write attached to one pending line in that
        order, on the demanded line and on fetched lines. The read returns the fill data
@@ -302,20 +302,20 @@ interrupt.
        changes nothing, reads above it return their data, and the repair writes lines 10,
        12 and 15 back. A new resident then takes the freed slots, and the old lines are
        read back from far memory. The same key must miss the history table.
-     - Fails, listed, because far read error repair is not built
+     - Passes
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
        a partial write before it in two of three rounds and a partial write after it in
        one. The earlier requests get SLVERR, the full write and later requests are OKAY,
        and after the repair far memory holds the full write merged with the later partial
        write, checked in the test against the far memory model.
-     - Fails, listed, because far read error repair is not built
+     - Passes
    * - ``s5_error_mshrs_full``
      - Sixteen one-line read misses in different sets whose far reads all fail, a 17th
        miss behind them, and a read and a write to every failed line. Every request must
        be answered, requests to failed lines get SLVERR, 16 repairs must be traced, and
        the failed lines then read far memory.
-     - Fails, listed, because far read error repair is not built
+     - Passes
    * - ``err_reset``
      - Errors of every kind except far reads, then a reset and a full comparison
        against a fresh model
@@ -336,7 +336,9 @@ run.
      - Checks
    * - ``csr``
      - Reset values and access types, markers held until accepted, the maintenance walk,
-       error capture, counters against a model and tag-debug reads
+       error capture, counters against a model and tag-debug reads, ``NEAR_BATCH`` and its
+       output, the ``ROW_SW_RD``, ``ROW_SW_WR`` and ``REPAIRS`` counters, PSLVERR on a write
+       to every counter, and the elaboration check of the geometry range
    * - ``front_end``
      - Acceptance order, AR and AW alternation, write data and buffer reservation under
        random backpressure
@@ -353,18 +355,29 @@ run.
      - The proof properties as SVA on 40,000 requests without the proof cuts
    * - ``miss_engine``
      - Random operations of every kind until a set number retire, with far reads, moves
-       and CAM hits checked against a model
+       and CAM hits checked against a model, 3% injected far read errors with their
+       repair records, repair steps and failed-line answers, and far read look-ups that
+       answer wait while an older live group of the super-block exists
    * - ``hold_queue``
-     - Release order and stability under random ``op_ready`` and a full pool
+     - Release order and stability under random ``op_ready`` and a full pool, SLVERR
+       releases of failed lines and full writes that end a failure
    * - ``set_chain``
      - Age order of random allocations and completions per set
    * - ``near_sched``
      - Per-slot order and read data under same-slot conflicts, then conflict-free
-       throughput
+       throughput. An independent model checks every issue for the row preference, the
+       run limit (8, 4 with a hot row, 1, 0, and 2 changed to 16 under traffic), oldest
+       first, the wait bound of 8 times the limit minus 1 issues, and the row-switch
+       pulses
    * - ``far_sched``
      - Far read buffer accounting and data, write data from the write-back buffer, the
        outstanding limit, and every read and write error reported once, including read
-       and write errors in the same and in consecutive cycles
+       and write errors in the same and in consecutive cycles. Forwarded copies from the
+       write-back buffer beside R beats and far write data
+   * - ``wb_engine``
+     - Random victim groups of three tags in two sets, B in any order, far read look-ups
+       against earlier snapshots of the live groups, far write order and data per line,
+       and forwarded data taken from the youngest older record
 
 Murphi cases
 ============
@@ -442,35 +455,6 @@ lookup hit on an MSHR that retires is ``pipe_retire_after_lookup``.
        The trace must show one super-block miss per pair, and ``HITS`` is compared.
      - Passes
 
-Planned tests
-=============
-
-The tests below wait for parts that are not built yet. Each one is added to the
-regression when its part lands.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 48 30
-
-   * - Test
-     - Drives and checks
-     - Waits for
-   * - ``err_far_read``, ``s5_error_mshrs_full``, ``s6_full_write_failed_fill``
-     - In the regression now, and fail until their part is built
-     - Far read error repair
-   * - ``forward_wbb``
-     - In the regression now, and fails until its part is built. ``r4_two_records`` is
-       to be run again with forwarding.
-     - Write-back buffer forwarding
-   * - ``batching``
-     - In the regression now, and fails until its part is built
-     - Per-row batching on the near port
-   * - ``row_batch``
-     - Near operations to several rows waiting together. Operations to the open row must
-       issue ahead of other rows, within per-slot order, while ``hit_stream`` keeps its
-       targets.
-     - Per-row batching
-
 Cover points
 ============
 
@@ -523,4 +507,4 @@ measures them is not built yet.
        reset during the array walk
    * - Errors
      - An error of each kind, a second error while the first is captured, an error
-       with the interrupt enabled, and a far read error with its repair once built
+       with the interrupt enabled, and a far read error with its repair

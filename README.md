@@ -46,6 +46,11 @@ is written in SystemVerilog for ASAP7 at 333 MHz.
   neighbor.
 - 16 MSHRs, 16 victim groups, a hazard CAM and a hold queue that keep requests to one
   set in acceptance order.
+- Far reads forwarded from the write-back buffer, and far writes of one line kept in
+  decision order.
+- Far read errors answered SLVERR on the failed line and repaired by an ordered step that
+  evicts the super-block.
+- Per-row batching on the near port with a programmable run limit.
 - APB4 registers for configuration, counters, flush and invalidate by range, tag-debug
   reads and error capture, and a decision trace port for verification.
 - Build options of 64 to 2,048 sets, 8 or 16 tags and 32 or 64 lines per super-block.
@@ -66,9 +71,10 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default, `tags16`, `sb32` and `small` builds |
+| `make lint` | Checks the generated register files, then Verilator `-Wall` and slang on the default, `tags16`, `sb32` and `small` builds |
 | `make elab` | Yosys reads the simulation and synthesis views of the whole design and checks for latches, loops and bad drivers |
 | `make test` | Reference model self-test, unit testbenches and the top-level regression |
+| `make regs` | Regenerates the register header, the constant package and the register table from `sw/plc_regs.csv` |
 | `make formal` | Five SymbiYosys proofs and one cover task of the victim selector |
 | `make mutants` | The mutant table (31 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
@@ -97,7 +103,7 @@ fail the run. To choose a geometry, pass the defines to the tools (for example
 | `dv/scripts/` | Test and model runners |
 | `doc/` | Interface specification, design guide, design review, test plan and the guides to the models, proofs and mutants |
 | `syn/` | Elaboration and synthesis scripts |
-| `sw/` | C register header for software (`plc_regs.h`) |
+| `sw/` | C register header (`plc_regs.h`), generated together with the SystemVerilog constant package and the register table by `gen_regs.py` from `plc_regs.csv` |
 
 ## Measured results
 
