@@ -103,31 +103,33 @@ module plc_resp_order
     end
   end
 
-  // Round-robin pick among ready heads
-  // Both searches use a parallel prefix OR and an OR-tree encoder, because a priority loop
-  // over the 256 response buffer entries maps to a mux chain far longer than one cycle.
-  function automatic logic [ENTRIES-1:0] lowest_one(input logic [ENTRIES-1:0] vector);
-    logic [ENTRIES-1:0] seen;
-    seen = vector;
-    for (int step = 1; step < ENTRIES; step = step * 2) seen = seen | (seen << step);
-    return vector & ~(seen << 1);
-  endfunction
+  // Check the search width
+  if (2 ** IDX_W != ENTRIES) begin : g_entries_check
+    $error("plc_resp_order needs a power-of-two ENTRIES");
+  end
 
-  function automatic logic [IDX_W-1:0] encode(input logic [ENTRIES-1:0] onehot);
-    logic [IDX_W-1:0] index;
-    for (int bit_pos = 0; bit_pos < IDX_W; bit_pos++) begin
-      logic [ENTRIES-1:0] select;
-      for (int i = 0; i < ENTRIES; i++) select[i] = 1'(IDX_W'(i) >> bit_pos);
-      index[bit_pos] = |(onehot & select);
+  // Round-robin pick among ready heads
+  // The searches are binary trees of index multiplexers, because a priority loop over the
+  // 256 response buffer entries maps to a gate chain far longer than one cycle.
+  function automatic logic [IDX_W:0] find_first(input logic [ENTRIES-1:0] candidates);
+    logic [ENTRIES-1:0] found;
+    logic [ENTRIES-1:0][IDX_W-1:0] index;
+    found = candidates;
+    for (int i = 0; i < ENTRIES; i++) index[i] = IDX_W'(i);
+    for (int level = 0; level < IDX_W; level++) begin
+      for (int i = 0; i < (ENTRIES >> (level + 1)); i++) begin
+        index[i] = found[2*i] ? index[2*i] : index[2*i+1];
+        found[i] = found[2*i] || found[2*i+1];
+      end
     end
-    return index;
+    return {found[0], index[0]};
   endfunction
 
   logic [ENTRIES-1:0] eligible;
   logic [ENTRIES-1:0] upper_mask;
-  logic [ENTRIES-1:0] eligible_upper;
-  logic [ENTRIES-1:0] pick_onehot;
   logic [  IDX_W-1:0] pointer_q;
+  logic [    IDX_W:0] first_all;
+  logic [    IDX_W:0] first_upper;
 
   assign eligible = pending_q & ready_q & head_q;
 
@@ -135,10 +137,10 @@ module plc_resp_order
     for (int i = 0; i < ENTRIES; i++) upper_mask[i] = IDX_W'(i) >= pointer_q;
   end
 
-  assign eligible_upper = eligible & upper_mask;
-  assign pick_onehot = lowest_one((|eligible_upper) ? eligible_upper : eligible);
-  assign pick_valid_o = |eligible;
-  assign pick_idx_o = encode(pick_onehot);
+  assign first_all    = find_first(eligible);
+  assign first_upper  = find_first(eligible & upper_mask);
+  assign pick_valid_o = first_all[IDX_W];
+  assign pick_idx_o   = first_upper[IDX_W] ? first_upper[IDX_W-1:0] : first_all[IDX_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) pointer_q <= '0;
@@ -155,7 +157,6 @@ module plc_resp_order
   `PLC_ASSERT(a_ready_pending, (set_ready_i & ~pending_q) == '0)
   `PLC_ASSERT(a_tail_matches,
               issue_closes_id |-> busy_q[issue_id] && tail_q[issue_id] == issue_idx_i)
-  `PLC_ASSERT(a_pick_onehot, pick_valid_o |-> $onehot(pick_onehot))
   `PLC_ASSERT(a_pick_eligible, pick_valid_o |-> eligible[pick_idx_o])
   `PLC_ASSERT(a_not_both, !(alloc_valid_i && issue_valid_i && alloc_idx_i == issue_idx_i))
 
