@@ -34,12 +34,6 @@ module plc_predictor
     pred_way_t [PRED_WAYS-1:0] way;
   } pred_row_t;
 
-  typedef enum logic [1:0] {
-    INIT,
-    IDLE,
-    UPDATE
-  } state_e;
-
   // Row as left by the reset walk
   function automatic pred_row_t empty_row();
     pred_row_t row;
@@ -48,7 +42,7 @@ module plc_predictor
     return row;
   endfunction
 
-  state_e state_q;
+  logic init_q;
   logic [PRED_IDX_W-1:0] init_index_q;
 
   // Update queue in decision order
@@ -62,107 +56,103 @@ module plc_predictor
   assign update_ready_o = count_q < (QUEUE_W + 1)'(QUEUE_DEPTH);
   assign push = update_valid_i && update_ready_o;
 
-  // A lookup reads its row in the cycle it is taken and goes ahead of a waiting update.
-  // It is refused only in the write cycle of an update, which must follow that update's read.
+  // Read stage: a lookup, else the head update, reads its row
   logic lookup_take;
-
-  assign lookup_ready_o = state_q == IDLE;
-  assign lookup_take = lookup_valid_i && lookup_ready_o;
-
-  // One port shared by the walk, updates and lookups
-  logic ram_en;
-  logic ram_we;
-  logic [PRED_IDX_W-1:0] ram_addr;
-  pred_row_t ram_wdata;
-  pred_row_t ram_rdata;
   logic start_update;
+  logic read_en;
+  logic [PRED_IDX_W-1:0] read_index;
   pred_update_t head;
 
+  assign lookup_ready_o = !init_q;
+  assign lookup_take = lookup_valid_i && lookup_ready_o;
   assign head = queue_q[head_q];
-  assign start_update = state_q == IDLE && !lookup_valid_i && count_q != '0;
+  assign start_update = !init_q && !lookup_take && count_q != '0;
+  assign pop = start_update;
+  assign read_en = lookup_take || start_update;
+  assign read_index = lookup_take ? pred_index(lookup_key_i) : pred_index(head.key);
 
-  // Merge the head update into its row
+  // Merge stage: the update read last cycle writes its row
+  logic merge_q;
+  pred_update_t merge_head_q;
+  logic [PRED_IDX_W-1:0] merge_index;
+  logic [PRED_PTAG_W-1:0] merge_ptag;
+  logic forward_d;
+  logic forward_q;
+  pred_row_t written_row_q;
+  pred_row_t ram_rdata;
+  pred_row_t read_row;
   pred_row_t row_new;
 
+  assign merge_index = pred_index(merge_head_q.key);
+  assign merge_ptag = pred_ptag(merge_head_q.key);
+
+  // A read of the row being written returns the old row, so take the written one instead.
+  // The compare is made in the read cycle to keep it off the merge path.
+  assign forward_d = merge_q && read_en && merge_index == read_index;
+  assign read_row = forward_q ? written_row_q : ram_rdata;
+
+  // Merge the update into its row
   always_comb begin
     logic [LRU_W-1:0] target;
     logic found;
-    row_new = ram_rdata;
+    row_new = read_row;
     found   = 1'b0;
     target  = '0;
     for (int w = PRED_WAYS - 1; w >= 0; w--) begin
-      if (ram_rdata.rank[w] == LRU_W'(PRED_WAYS - 1)) target = LRU_W'(w);
+      if (read_row.rank[w] == LRU_W'(PRED_WAYS - 1)) target = LRU_W'(w);
     end
     for (int w = PRED_WAYS - 1; w >= 0; w--) begin
-      if (!ram_rdata.way[w].valid) target = LRU_W'(w);
+      if (!read_row.way[w].valid) target = LRU_W'(w);
     end
     for (int w = 0; w < PRED_WAYS; w++) begin
-      if (!found && ram_rdata.way[w].valid && ram_rdata.way[w].ptag == pred_ptag(head.key)) begin
+      if (!found && read_row.way[w].valid && read_row.way[w].ptag == merge_ptag) begin
         found  = 1'b1;
         target = LRU_W'(w);
       end
     end
     row_new.way[target].valid = 1'b1;
-    row_new.way[target].ptag = pred_ptag(head.key);
-    row_new.way[target].footprint = head.used;
+    row_new.way[target].ptag = merge_ptag;
+    row_new.way[target].footprint = merge_head_q.used;
     for (int w = 0; w < PRED_WAYS; w++) begin
-      if (ram_rdata.rank[w] < ram_rdata.rank[target]) row_new.rank[w] = ram_rdata.rank[w] + 1'b1;
+      if (read_row.rank[w] < read_row.rank[target]) row_new.rank[w] = read_row.rank[w] + 1'b1;
     end
     row_new.rank[target] = '0;
   end
 
-  always_comb begin
-    ram_en    = 1'b0;
-    ram_we    = 1'b0;
-    ram_addr  = pred_index(head.key);
-    ram_wdata = row_new;
-    unique case (state_q)
-      INIT: begin
-        ram_en    = 1'b1;
-        ram_we    = 1'b1;
-        ram_addr  = init_index_q;
-        ram_wdata = empty_row();
-      end
-      UPDATE: begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
-      end
-      default: begin
-        ram_en = lookup_take || start_update;
-        if (lookup_take) ram_addr = pred_index(lookup_key_i);
-      end
-    endcase
-  end
-
-  plc_ram_1p #(
+  // Reads and writes go to separate ports, so an update starts every cycle
+  plc_ram_1r1w #(
       .WIDTH($bits(pred_row_t)),
       .DEPTH(PRED_SETS)
   ) u_ram (
-      .clk_i  (clk_i),
-      .en_i   (ram_en),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i    (clk_i),
+      .wr_en_i  (init_q || merge_q),
+      .wr_addr_i(init_q ? init_index_q : merge_index),
+      .wr_data_i(init_q ? empty_row() : row_new),
+      .rd_en_i  (read_en),
+      .rd_addr_i(read_index),
+      .rd_data_o(ram_rdata)
   );
 
-  assign pop = state_q == UPDATE;
-
-  // Sequence
+  // Reset walk and stage registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= INIT;
+      init_q <= 1'b1;
       init_index_q <= '0;
+      merge_q <= 1'b0;
+      forward_q <= 1'b0;
     end else begin
-      unique case (state_q)
-        INIT: begin
-          init_index_q <= init_index_q + 1'b1;
-          if (init_index_q == PRED_IDX_W'(PRED_SETS - 1)) state_q <= IDLE;
-        end
-        IDLE: if (start_update) state_q <= UPDATE;
-        default: state_q <= IDLE;
-      endcase
+      if (init_q) begin
+        init_index_q <= init_index_q + 1'b1;
+        if (init_index_q == PRED_IDX_W'(PRED_SETS - 1)) init_q <= 1'b0;
+      end
+      merge_q   <= start_update;
+      forward_q <= forward_d;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_update) merge_head_q <= head;
+    if (merge_q) written_row_q <= row_new;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,9 +171,9 @@ module plc_predictor
     if (push) queue_q[tail_q] <= update_i;
   end
 
-  // Mark the updates older than a lookup, counting one accepted in the same cycle. The
-  // marked entries are still queued when the row arrives, because no update could start
-  // its read while the lookup held the port.
+  // Mark the updates older than a lookup, counting one accepted in the same cycle. No update
+  // starts in the lookup's cycle, so the marked entries are still queued when the row
+  // arrives. The update written in that cycle reaches the lookup through the forward.
   logic check_q;
   pred_key_t check_key_q;
   logic [QUEUE_DEPTH-1:0] older_d;
@@ -262,17 +252,17 @@ module plc_predictor
     row_rank = '0;
     row_footprint = '0;
     for (int w = 0; w < PRED_WAYS; w++) begin
-      if (ram_rdata.way[w].valid && ram_rdata.way[w].ptag == pred_ptag(check_key_q)) begin
+      if (read_row.way[w].valid && read_row.way[w].ptag == pred_ptag(check_key_q)) begin
         row_hit = 1'b1;
-        row_rank = ram_rdata.rank[w];
-        row_footprint = ram_rdata.way[w].footprint;
+        row_rank = read_row.rank[w];
+        row_footprint = read_row.way[w].footprint;
       end
     end
     for (int k = 0; k < QUEUE_DEPTH; k++) begin
       newer_row[k] = last[k];
       for (int w = 0; w < PRED_WAYS; w++) begin
-        if (ram_rdata.way[w].valid && ram_rdata.rank[w] < row_rank &&
-            ram_rdata.way[w].ptag == queued_ptag[k])
+        if (read_row.way[w].valid && read_row.rank[w] < row_rank &&
+            read_row.way[w].ptag == queued_ptag[k])
           newer_row[k] = 1'b0;
       end
     end
@@ -303,14 +293,15 @@ module plc_predictor
     if (check_q) result_q <= result_d;
   end
 
-  assign init_done_o    = state_q != INIT;
+  assign init_done_o    = !init_q;
   assign result_valid_o = result_valid_q;
   assign result_o       = result_q;
 
   `PLC_ASSERT(a_queue_bounds, count_q <= (QUEUE_W + 1)'(QUEUE_DEPTH))
   `PLC_ASSERT(a_pop_nonempty, pop |-> count_q != '0)
-  `PLC_ASSERT(a_lookup_reads, lookup_take |-> ram_en && !ram_we)
-  `PLC_ASSERT(a_older_kept, check_q |-> !pop)
+  `PLC_ASSERT(a_update_rate, !init_q && !lookup_take && count_q != '0 |-> pop)
+  `PLC_ASSERT(a_older_kept, lookup_take |-> !pop)
+  `PLC_ASSERT(a_one_merge, !(check_q && merge_q))
   `PLC_ASSERT(a_one_newest, check_q |-> $onehot0(newest))
   `PLC_ASSERT(a_result_latency, lookup_take |-> ##2 result_valid_o)
   `PLC_ASSERT(a_lookup_stable, lookup_valid_i && !lookup_ready_o |=> $stable(lookup_key_i))

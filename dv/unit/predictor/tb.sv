@@ -69,6 +69,10 @@ module tb;
   int bypass_evictions = 0;
   int bypass_refreshes = 0;
 
+  // Reads of a row in the cycle it is written
+  int lookup_forwards = 0;
+  int update_forwards = 0;
+
   function automatic void model_reset(ref model_table_t table_ref);
     for (int s = 0; s < PRED_SETS; s++) begin
       for (int w = 0; w < PRED_WAYS; w++) begin
@@ -149,6 +153,8 @@ module tb;
     lookup_taken <= lookup_valid && lookup_ready;
     if (rst_n) begin
       cycle++;
+      if (dut.forward_q && dut.check_q) lookup_forwards++;
+      if (dut.forward_q && dut.merge_q) update_forwards++;
       if (dut.pop) begin
         if (unwritten.size() == 0) begin
           failed++;
@@ -247,6 +253,47 @@ module tb;
       failed++;
       $display("FAIL %s", name);
     end
+  endtask
+
+  // Hold an update valid every cycle, with a lookup every few cycles if asked
+  task automatic update_stream(int cycles, int lookup_every, int sets, string label);
+    int accepted;
+    int looked;
+    int most_queued;
+    accepted = 0;
+    looked = 0;
+    most_queued = 0;
+    for (int n = 0; n <= cycles; n++) begin
+      @(negedge clk);
+      if (n > 0 && update_taken) accepted++;
+      if (n > 0 && lookup_taken) looked++;
+      if (int'(dut.count_q) > most_queued) most_queued = int'(dut.count_q);
+      if (n == cycles) break;
+      if (!update_valid || update_taken) begin
+        update_valid = 1'b1;
+        update.key   = key_for($urandom_range(sets - 1) * 97, $urandom_range(5));
+        update.used  = {$urandom(), $urandom()};
+      end
+      if (!lookup_valid || lookup_taken) begin
+        lookup_valid = lookup_every != 0 && n % lookup_every == lookup_every - 1;
+        lookup_key   = key_for($urandom_range(sets - 1) * 97, $urandom_range(5));
+      end
+      @(posedge clk);
+    end
+    update_valid = 1'b0;
+    lookup_valid = 1'b0;
+    $display("predictor: %s, %0d updates and %0d lookups in %0d cycles, queue reached %0d", label,
+             accepted, looked, cycles, most_queued);
+    if (lookup_every == 0) begin
+      check(accepted == cycles, $sformatf("%s: %0d updates in %0d cycles", label, accepted, cycles
+            ));
+      check(most_queued <= 1, $sformatf("%s: queue reached %0d", label, most_queued));
+    end else begin
+      check(looked == cycles / lookup_every, $sformatf("%s: %0d lookups taken", label, looked));
+      check(accepted >= cycles - looked, $sformatf(
+            "%s: %0d updates beside %0d lookups in %0d cycles", label, accepted, looked, cycles));
+    end
+    drain();
   endtask
 
   // Random traffic over a few sets and keys; a rate of 100 keeps a valid every cycle
@@ -367,6 +414,12 @@ module tb;
     send_burst(items, key_for(42, 1));
     drain();
 
+    $display("predictor: one update per cycle, alone and with lookups in between");
+    update_stream(200, 0, 1, "updates alone, one set");
+    update_stream(200, 0, 3, "updates alone, three sets");
+    update_stream(200, 4, 1, "lookup every 4 cycles, one set");
+    update_stream(200, 2, 2, "lookup every 2 cycles, two sets");
+
     $display("predictor: %0d random operations", RANDOM_OPERATIONS);
     random_traffic(RANDOM_OPERATIONS, 33, 25, 4, 8, "mixed");
 
@@ -380,13 +433,17 @@ module tb;
     check(expected.size() == 0, "every lookup answered");
     check(hits > 100 && hits < lookups - 100, $sformatf("%0d hits over %0d lookups", hits, lookups
           ));
-    check(worst_refused <= 1, $sformatf("a lookup was refused %0d cycles in a row", worst_refused));
+    check(worst_refused == 0, $sformatf("a lookup was refused %0d cycles in a row", worst_refused));
     $display("predictor: %0d lookups behind unwritten updates of their set", bypass_lookups);
     $display("predictor: unwritten updates gave %0d hits, %0d evictions, %0d new footprints",
              bypass_hits, bypass_evictions, bypass_refreshes);
     check(bypass_hits > 100, "lookups hit on an unwritten update");
     check(bypass_evictions > 100, "lookups missed on an unwritten eviction");
     check(bypass_refreshes > 100, "lookups took an unwritten footprint");
+    $display("predictor: %0d lookups and %0d updates read a row in its write cycle",
+             lookup_forwards, update_forwards);
+    check(lookup_forwards > 100, "lookups took the row being written");
+    check(update_forwards > 100, "updates took the row being written");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "predictor unit test failed");
