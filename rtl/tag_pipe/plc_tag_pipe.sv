@@ -361,7 +361,7 @@ module plc_tag_pipe
   assign s3_set_out = s3_struct_q ? dec_set : s3_hit_out;
 
   always_comb begin
-    if (s3_hit_q) s3_fin = s3_valid_q && s4_free && upd_space;
+    if (s3_hit_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_early);
     else if (s3_struct_q) s3_fin = dec_finish;
     else s3_fin = s3_valid_q;
   end
