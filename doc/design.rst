@@ -270,7 +270,7 @@ Buffers and resources
    * - History table
      - 512
      - Four ways
-     - 1P
+     - 1R1W
      - Predictor
      - None
    * - Response buffer
@@ -345,25 +345,40 @@ Such a refusal costs one cycle and is rare on spread traffic.
 Footprint predictor
 ===================
 
-The history table is a single-port SRAM of 512 rows, one per history set, each holding
-the four ways and their ranks. An update is a read of its row and, in the next cycle, the
-write of the merged row. Updates wait in an eight-entry queue and are written strictly in
-the order they arrive, at most one every two cycles. The tag pipeline hands them to the
-predictor one per cycle from its own queue of two batches (``plc_tag_updates``), each
-batch with the victims of a decision first and its early update last.
+The history table is a 1R1W SRAM of 512 rows, one per history set, each holding the four
+ways and their ranks. An update reads its row and, in the next cycle, merges it and writes
+it back. Because the read and the write use separate ports, a new update reads its row in
+the same cycle, and the predictor takes one update per cycle. Updates wait in an
+eight-entry queue and are written strictly in the order they arrive. The tag pipeline
+hands them to the predictor one per cycle from its own queue of two batches
+(``plc_tag_updates``), each batch with the victims of a decision first and its early
+update last.
+
+The table has two ports, where one would hold the bits, because a one-port table takes
+two cycles per update. When the hits of a stream cross a threshold one after another, each
+makes an early update, the two batches fill, and stage 3 stalls the hits behind them,
+which takes the hit latency past its target. With the second port, updates drain as fast
+as hits make them. Only a hit that makes an early update waits for room in the batch
+queue, and other hits pass while it is full.
+
+A read of a row in the cycle that row is written returns the old row. The predictor
+compares the two indices in the read cycle, and in the next cycle it takes the written row
+from a register in place of the read data. Back-to-back updates of one set therefore
+merge onto each other, and a lookup sees the update written in its own read cycle.
 
 A lookup reads its row in the cycle it is accepted, and its result is valid two cycles
-later. It is refused only in the write cycle of an update, so it waits at most one cycle,
-and it takes the port ahead of an update that is waiting to start. Updates are therefore
-written in the cycles without a lookup. The tag pipeline makes at most one lookup per
-decision, so updates lose at most one port cycle per decision.
+later. It is never refused after the reset walk, and it takes the read port ahead of the
+head update, which starts one cycle later. The tag pipeline makes at most one lookup per
+decision, so updates lose at most one cycle per decision.
 
 A super-block miss issues its lookup as soon as every older update has been handed to the
 predictor, which can be in the same cycle as the last of them. The lookup does not wait
 for those updates to be written. The queue entries accepted up to and including the
 lookup's cycle are marked as older, and the result is formed from the row and the marked
 entries of the same history set. It is the result the lookup would have had if every
-marked update had been written first.
+marked update had been written first. An update leaves the queue in its read cycle, and
+none starts in the lookup's cycle, so every update that is not marked is already in the
+row the lookup reads, from the table or through the forward.
 
 The rule relies on every update making its key the most recent in its set. The lowest
 invalid way or the way of rank 3 takes a new key, so a set behaves as a recency stack of
@@ -410,6 +425,11 @@ Budgets
        buffers remove most read and write conflicts, which leaves margin over 0.9
        responses per cycle. A read delayed by a full tag-bank write buffer takes one cycle more
        than the hit path below, which can exceed the latency target under full hit load.
+   * - Predictor updates
+     - One per cycle, which needs the 1R1W history table, so the early updates of a hit
+       stream never stall stage 3. Under the hit_stream load the test measures a maximum
+       hit latency of 48 cycles at 0.977 responses per cycle in the default build, and 47
+       cycles at 0.970 in the 64-set builds.
    * - Far read channel
      - 160 reads over 150 cycles allow 1.07 lines per cycle. At 16-line footprints, 90%
        busy needs one super-block miss every 17.8 cycles, with about 11 MSHRs busy. A
