@@ -130,8 +130,7 @@ Performance tests
      - Idle and loaded hit latency, mean and maximum, at most near latency + 8, and at
        least 0.9 responses per cycle. The highest number of reads awaiting R and of far
        reads and writes outstanding is reported for both phases.
-     - Passes on 2,048 sets. Fails, listed, on 64 sets, where the loaded maximum is 50
-       cycles.
+     - Passes. The loaded maximum is 48 cycles on 2,048 sets and 47 on 64 sets.
    * - ``miss_stream``
      - 1,024 super-block misses with 16-line footprints that read only the demanded line,
        then 256 misses whose 16 lines are all read under one hint with the reset
@@ -346,9 +345,10 @@ run.
    * - ``resp_sched``
      - Per-ID R and B order, the R output bypass, illegal bursts and one beat per cycle
    * - ``predictor``
-     - Reset walk, lookups and updates in order, replacement of the least recent way,
-       lookups behind unwritten updates of their set (hit, eviction and new footprint, back to
-       back and with a full queue) and the two-cycle lookup latency
+     - Reset walk, lookups and updates in order, one update per cycle alone and with
+       lookups in between, replacement of the least recent way, reads of a row in its write
+       cycle, lookups behind unwritten updates of their set (hit, eviction and new
+       footprint, back to back and with a full queue) and the two-cycle lookup latency
    * - ``victim_sel``
      - The worked example of Efficient Memory Architecture Design for Emerging
        Technologies, Figure 2.2, then random placements and block misses against a model
