@@ -240,9 +240,8 @@ victim records before far reads keeps far writes in order only when the new allo
 reads the line from far memory. A full write with a one-line footprint allocates without
 any far read, so two records of that line can have far writes outstanding together (FAULT
 4, ``murphi_r4_full_write_far_order.txt``). The message model therefore issues a far
-write to a line only after the B of every older far write to that line. The slice
-reaches the same order by making the whole MSHR wait for the older victim groups of its
-super-block (Design Review, row M1).
+write to a line only after the B of every older far write to that line. The write-back
+engine of the slice keeps the same rule (Design Review, row M1).
 
 The stage 3 CAM lookup must also match the entry that stage 4 allocates or merges in the
 same cycle. Otherwise a read accepted right behind a miss to its line misses the CAM and
