@@ -8,6 +8,24 @@ package plc_vsel_props_pkg;
   typedef logic [RANK_W:0] count_t;
   typedef logic [TAGS-1:0][WAY_W-1:0] ring_t;
 
+  localparam int unsigned NUM_W = $clog2(TAGS + 1);
+  localparam int unsigned EXT = 2 * TAGS;
+
+  // Stage 1 registers of the selector: residents in slot order, repeated once
+  typedef struct packed {
+    logic [NUM_W-1:0]            count;
+    logic                        any_free;
+    logic [WAY_W-1:0]            free_way;
+    logic [NUM_W-1:0]            lru_pos;
+    policy_e                     policy;
+    logic [SLOT_W:0]             need;
+    logic [EXT-1:0][WAY_W-1:0]   way;
+    logic [EXT-1:0][SLOT_W-1:0]  start;
+    logic [EXT-1:0][SLOT_W-1:0]  stop;
+    logic [SLOT_W:0]             first_size;
+    logic [EXT-1:0][RANK_W-1:0]  rank;
+  } sorted_t;
+
   // Count slots upward from one slot to another, wrapping at the row end
   function automatic slot_t slot_dist(slot_t from, slot_t to);
     return slot_t'(to - from);
@@ -155,6 +173,128 @@ package plc_vsel_props_pkg;
       if (res.evict[i]) begin
         ok = ok && count_t'(req.rank[i]) >= kept;
       end
+    end
+    return ok;
+  endfunction
+
+  // Check a slot-ordered resident list the selector can hold after stage 1
+  function automatic logic sorted_ok(sorted_t list);
+    logic             ok;
+    logic [SLOT_W:0]  size;
+    logic [SLOT_W+1:0] reach;
+
+    ok = list.count <= NUM_W'(TAGS) && list.any_free == (list.count < NUM_W'(TAGS));
+    ok = ok && list.need != '0 && list.need <= (SLOT_W + 1)'(SB_LINES);
+    ok = ok && list.policy <= POLICY_MAX_MIN;
+    if (list.count != '0) begin
+      ok = ok && list.lru_pos < list.count;
+      ok = ok && NUM_W'(list.rank[list.lru_pos]) == list.count - 1'b1;
+      ok = ok && list.first_size == {1'b0, list.stop[0] - list.start[0]};
+    end
+
+    for (int k = 0; k < TAGS; k++) begin
+      if (NUM_W'(k) < list.count) begin
+        size = {1'b0, list.stop[k] - list.start[k]};
+        ok = ok && size != '0 && size <= (SLOT_W + 1)'(SB_LINES);
+        ok = ok && NUM_W'(list.rank[k]) < list.count;
+        ok = ok && !(list.any_free && list.way[k] == list.free_way);
+        for (int j = 0; j < TAGS; j++) begin
+          if (j != k && NUM_W'(j) < list.count) begin
+            ok = ok && list.way[j] != list.way[k] && list.rank[j] != list.rank[k];
+          end
+        end
+
+        // Each resident ends before the next one starts
+        reach = (SLOT_W + 2)'(list.start[k]) + (SLOT_W + 2)'(size);
+        if (NUM_W'(k + 1) < list.count) begin
+          ok = ok && reach <= (SLOT_W + 2)'(list.start[k+1]);
+        end else if (NUM_W'(k + 1) == list.count) begin
+          ok = ok && reach <= (SLOT_W + 2)'(list.start[0]) + (SLOT_W + 2)'(ROW_SLOTS);
+        end
+      end
+    end
+
+    // The second copy repeats the first
+    for (int k = 1; k < EXT; k++) begin
+      for (int n = 1; n <= TAGS; n++) begin
+        if (NUM_W'(n) == list.count && k >= n && k < 2 * n) begin
+          ok = ok && list.way[k] == list.way[k-n] && list.start[k] == list.start[k-n];
+          ok = ok && list.stop[k] == list.stop[k-n] && list.rank[k] == list.rank[k-n];
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // Check a resident list holds the valid residents of a request in slot order
+  function automatic logic sorted_from(vsel_req_t req, sorted_t list);
+    logic             ok;
+    logic [NUM_W-1:0] count;
+    logic [WAY_W-1:0] way;
+
+    count = '0;
+    for (int i = 0; i < TAGS; i++) begin
+      count = count + NUM_W'(req.valid[i]);
+    end
+
+    ok = list.count == count && list.any_free == !(&req.valid);
+    ok = ok && !(list.any_free && req.valid[list.free_way]);
+    ok = ok && list.policy == req.policy && list.need == req.need;
+    for (int k = 0; k < TAGS; k++) begin
+      way = list.way[k];
+      if (NUM_W'(k) < list.count) begin
+        ok = ok && req.valid[way] && list.start[k] == req.start[way];
+        ok = ok && list.stop[k] == req.start[way] + req.size[way][SLOT_W-1:0];
+        ok = ok && list.rank[k] == req.rank[way];
+      end
+    end
+    return ok;
+  endfunction
+
+  // Restate a resident list as a request whose ways are the list positions
+  function automatic vsel_req_t sorted_request(sorted_t list);
+    vsel_req_t req;
+
+    req = '0;
+    req.policy = list.policy;
+    req.need = list.need;
+    for (int k = 0; k < TAGS; k++) begin
+      req.valid[k] = NUM_W'(k) < list.count;
+      req.start[k] = list.start[k];
+      req.size[k] = {1'b0, list.stop[k] - list.start[k]};
+      req.rank[k] = list.rank[k];
+    end
+    return req;
+  endfunction
+
+  // Restate a result by list position, with a free way mapped to the first free position
+  function automatic vsel_result_t sorted_result(sorted_t list, vsel_result_t res);
+    vsel_result_t pos_res;
+
+    pos_res = '0;
+    pos_res.place = res.place;
+    pos_res.way = WAY_W'(list.count);
+    for (int k = 0; k < TAGS; k++) begin
+      if (NUM_W'(k) < list.count) begin
+        pos_res.evict[k] = res.evict[list.way[k]];
+        if (res.way == list.way[k]) pos_res.way = WAY_W'(k);
+      end
+    end
+    return pos_res;
+  endfunction
+
+  // Check a result evicts only ways on the list
+  function automatic logic sorted_evict_ok(sorted_t list, vsel_result_t res);
+    logic ok;
+    logic listed;
+
+    ok = 1'b1;
+    for (int i = 0; i < TAGS; i++) begin
+      listed = 1'b0;
+      for (int k = 0; k < TAGS; k++) begin
+        if (NUM_W'(k) < list.count && list.way[k] == WAY_W'(i)) listed = 1'b1;
+      end
+      ok = ok && (!res.evict[i] || listed);
     end
     return ok;
   endfunction

@@ -33,6 +33,7 @@ module tb;
   );
 
   bind plc_victim_sel plc_vsel_props_sva u_props (.*);
+  bind plc_vsel_place plc_vsel_stage_sva u_stage (.*);
 
   // Shuffle a list of small numbers
   function automatic void shuffle(ref int unsigned list[TAGS], input int unsigned length);
@@ -132,6 +133,7 @@ module tb;
   endfunction
 
   int unsigned checks;
+  int unsigned failures;
   logic [223:0] noise;
 
   initial begin
@@ -156,7 +158,8 @@ module tb;
         @(posedge clk);
       end
       if (n % REPORT_EVERY == 0) begin
-        $display("%0d requests, %0d failures so far", n, dut.u_props.failures);
+        $display("%0d requests, %0d failures so far", n,
+                 dut.u_props.failures + dut.u_place.u_stage.failures);
       end
     end
 
@@ -167,8 +170,12 @@ module tb;
     $display("non-overlap checks: %0d", dut.u_props.overlap_checks);
     $display("MAX_MIN checks: %0d", dut.u_props.max_min_checks);
     $display("LRU_EXPAND checks: %0d", dut.u_props.lru_checks);
-    checks = dut.u_props.overlap_checks + dut.u_props.max_min_checks + dut.u_props.lru_checks;
-    $display("%0d passed, %0d failed", checks - dut.u_props.failures, dut.u_props.failures);
+    $display("stage 1 list checks: %0d", dut.u_place.u_stage.sort_checks);
+    $display("stage 2 and 3 checks: %0d", dut.u_place.u_stage.choice_checks);
+    checks = dut.u_props.overlap_checks + dut.u_props.max_min_checks + dut.u_props.lru_checks +
+        dut.u_place.u_stage.sort_checks + dut.u_place.u_stage.choice_checks;
+    failures = dut.u_props.failures + dut.u_place.u_stage.failures;
+    $display("%0d passed, %0d failed", checks - failures, failures);
     $finish;
   end
 

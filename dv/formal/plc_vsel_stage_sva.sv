@@ -1,0 +1,110 @@
+// Victim selector stage contract checker
+
+module plc_vsel_stage_sva
+  import plc_pkg::*;
+  import plc_vsel_props_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             valid_i,
+    input vsel_req_t                        req_i,
+    input logic                             r1_valid_q,
+    input logic         [    NUM_W-1:0]     r1_count_q,
+    input logic                             r1_any_free_q,
+    input logic         [    WAY_W-1:0]     r1_free_way_q,
+    input logic         [    NUM_W-1:0]     r1_lru_pos_q,
+    input policy_e                          r1_policy_q,
+    input logic         [     SLOT_W:0]     r1_need_q,
+    input logic         [EXT-1:0][WAY_W-1:0] r1_way_q,
+    input logic         [EXT-1:0][SLOT_W-1:0] r1_start_q,
+    input logic         [EXT-1:0][SLOT_W-1:0] r1_end_q,
+    input logic         [     SLOT_W:0]     r1_first_size_q,
+    input logic         [EXT-1:0][RANK_W-1:0] r1_rank_q,
+    input logic                             valid_o,
+    input vsel_result_t                     result_o
+);
+
+  int unsigned sort_checks;
+  int unsigned choice_checks;
+  int unsigned failures = 0;
+
+  sorted_t      list;
+  sorted_t      list_q[2];
+  vsel_req_t    list_req;
+  vsel_result_t list_res;
+  logic         max_min_case;
+  logic         lru_case;
+
+  assign list = '{
+          count: r1_count_q,
+          any_free: r1_any_free_q,
+          free_way: r1_free_way_q,
+          lru_pos: r1_lru_pos_q,
+          policy: r1_policy_q,
+          need: r1_need_q,
+          way: r1_way_q,
+          start: r1_start_q,
+          stop: r1_end_q,
+          first_size: r1_first_size_q,
+          rank: r1_rank_q
+      };
+
+  // Carry the list to the result
+  always @(posedge clk_i) begin
+    list_q[0] <= list;
+    list_q[1] <= list_q[0];
+  end
+
+  assign list_req = sorted_request(list_q[1]);
+  assign list_res = sorted_result(list_q[1], result_o);
+  assign max_min_case = full_equal(list_req) && list_req.policy == POLICY_MAX_MIN;
+  assign lru_case = full_equal(list_req) && list_req.policy == POLICY_LRU_EXPAND;
+
+  // Count checked lists
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sort_checks <= 0;
+      choice_checks <= 0;
+    end else if (r1_valid_q) begin
+      sort_checks <= sort_checks + 1;
+      choice_checks <= choice_checks + 1;
+    end
+  end
+
+  // Check stage 1 holds the request in slot order
+  a_sorted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_i |=> r1_valid_q && sorted_ok(list) && sorted_from($past(req_i), list))
+  else begin
+    failures++;
+    $display("ERROR: stage 1 list does not match: request %p list %p", $past(req_i), list);
+  end
+
+  // Check the result against the stage 1 list
+  a_list_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r1_valid_q |-> ##2 valid_o && placed_clear(list_req, list_res) &&
+                   sorted_evict_ok(list_q[1], result_o) && way_ok(list_req, list_res))
+  else begin
+    failures++;
+    $display("ERROR: placement overlaps the list: list %p result %p", list_q[1], result_o);
+  end
+
+  a_list_max_min_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r1_valid_q |-> ##2 !max_min_case ||
+                   ranks_kept(list_req, list_res, max_min_kept(longest_run(list_req, way_order()))))
+  else begin
+    failures++;
+    $display("ERROR: MAX_MIN evicts a protected resident: list %p result %p", list_q[1], result_o);
+  end
+
+  a_list_lru_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r1_valid_q |-> ##2 !lru_case || ranks_kept(list_req, list_res, count_t'(1)))
+  else begin
+    failures++;
+    $display("ERROR: LRU_EXPAND evicts rank 0: list %p result %p", list_q[1], result_o);
+  end
+
+endmodule
