@@ -26,6 +26,34 @@ package plc_vsel_props_pkg;
     logic [EXT-1:0][RANK_W-1:0]  rank;
   } sorted_t;
 
+  localparam int unsigned SUM_W = $clog2(TAGS * TAGS + 1);
+
+  // Stage 2 registers of the selector
+  typedef struct packed {
+    logic [NUM_W-1:0]             count;
+    logic                         any_free;
+    logic [WAY_W-1:0]             free_way;
+    policy_e                      policy;
+    logic [SLOT_W:0]              need;
+    logic [TAGS-1:0]              fit;
+    logic [TAGS-1:0][SLOT_W:0]    gap;
+    logic [TAGS-1:0][SLOT_W-1:0]  gap_place;
+    logic [TAGS-1:0]              cand;
+    logic [TAGS-1:0][SLOT_W:0]    run_span;
+    logic [TAGS-1:0][SLOT_W-1:0]  run_place;
+    logic [TAGS-1:0][NUM_W-1:0]   run_len;
+    logic [TAGS-1:0][RANK_W-1:0]  run_min;
+    logic [TAGS-1:0][SUM_W-1:0]   run_sum;
+    logic [TAGS-1:0][TAGS-1:0]    run_mask;
+    logic [TAGS-1:0][NUM_W-1:0]   left_pos;
+    logic [TAGS-1:0][SLOT_W:0]    left_reach;
+    logic [TAGS-1:0][SLOT_W:0]    right_reach;
+    logic [TAGS-1:0][TAGS-1:0]    left_mask;
+    logic [TAGS-1:0][TAGS-1:0]    right_mask;
+    logic [TAGS-1:0][SLOT_W-1:0]  left_place;
+    logic [TAGS-1:0][SLOT_W-1:0]  left_first;
+  } choice_t;
+
   // Count slots upward from one slot to another, wrapping at the row end
   function automatic slot_t slot_dist(slot_t from, slot_t to);
     return slot_t'(to - from);
@@ -177,11 +205,9 @@ package plc_vsel_props_pkg;
     return ok;
   endfunction
 
-  // Check a slot-ordered resident list the selector can hold after stage 1
-  function automatic logic sorted_ok(sorted_t list);
-    logic             ok;
-    logic [SLOT_W:0]  size;
-    logic [SLOT_W+1:0] reach;
+  // Check the counts, request fields and least recent position of a resident list
+  function automatic logic sorted_head_ok(sorted_t list);
+    logic ok;
 
     ok = list.count <= NUM_W'(TAGS) && list.any_free == (list.count < NUM_W'(TAGS));
     ok = ok && list.need != '0 && list.need <= (SLOT_W + 1)'(SB_LINES);
@@ -191,7 +217,15 @@ package plc_vsel_props_pkg;
       ok = ok && NUM_W'(list.rank[list.lru_pos]) == list.count - 1'b1;
       ok = ok && list.first_size == {1'b0, list.stop[0] - list.start[0]};
     end
+    return ok;
+  endfunction
 
+  // Check the size, rank and way of every listed resident
+  function automatic logic sorted_entries_ok(sorted_t list);
+    logic            ok;
+    logic [SLOT_W:0] size;
+
+    ok = 1'b1;
     for (int k = 0; k < TAGS; k++) begin
       if (NUM_W'(k) < list.count) begin
         size = {1'b0, list.stop[k] - list.start[k]};
@@ -203,18 +237,26 @@ package plc_vsel_props_pkg;
             ok = ok && list.way[j] != list.way[k] && list.rank[j] != list.rank[k];
           end
         end
+      end
+    end
+    return ok;
+  endfunction
 
-        // Each resident ends before the next one starts
-        reach = (SLOT_W + 2)'(list.start[k]) + (SLOT_W + 2)'(size);
-        if (NUM_W'(k + 1) < list.count) begin
-          ok = ok && reach <= (SLOT_W + 2)'(list.start[k+1]);
-        end else if (NUM_W'(k + 1) == list.count) begin
-          ok = ok && reach <= (SLOT_W + 2)'(list.start[0]) + (SLOT_W + 2)'(ROW_SLOTS);
-        end
+  // Check the residents follow each other around the row, and the second copy repeats the first
+  function automatic logic sorted_order_ok(sorted_t list);
+    logic              ok;
+    logic [SLOT_W+1:0] reach;
+
+    ok = 1'b1;
+    for (int k = 0; k < TAGS; k++) begin
+      reach = (SLOT_W + 2)'(list.start[k]) + (SLOT_W + 2)'(list.stop[k] - list.start[k]);
+      if (NUM_W'(k + 1) < list.count) begin
+        ok = ok && reach <= (SLOT_W + 2)'(list.start[k+1]);
+      end else if (NUM_W'(k + 1) == list.count) begin
+        ok = ok && reach <= (SLOT_W + 2)'(list.start[0]) + (SLOT_W + 2)'(ROW_SLOTS);
       end
     end
 
-    // The second copy repeats the first
     for (int k = 1; k < EXT; k++) begin
       for (int n = 1; n <= TAGS; n++) begin
         if (NUM_W'(n) == list.count && k >= n && k < 2 * n) begin
@@ -222,6 +264,46 @@ package plc_vsel_props_pkg;
           ok = ok && list.stop[k] == list.stop[k-n] && list.rank[k] == list.rank[k-n];
         end
       end
+    end
+    return ok;
+  endfunction
+
+  // Check a slot-ordered resident list the selector can hold after stage 1
+  function automatic logic sorted_ok(sorted_t list);
+    return sorted_head_ok(list) && sorted_entries_ok(list) && sorted_order_ok(list);
+  endfunction
+
+  // Check the slot-order position of every valid resident
+  function automatic logic positions_ok(vsel_req_t req, logic [NUM_W-1:0] count,
+                                        logic [TAGS-1:0][NUM_W-1:0] pos);
+    logic             ok;
+    logic [NUM_W-1:0] valid_count;
+    logic             taken;
+
+    valid_count = '0;
+    for (int i = 0; i < TAGS; i++) begin
+      valid_count = valid_count + NUM_W'(req.valid[i]);
+    end
+
+    ok = count == valid_count;
+    for (int i = 0; i < TAGS; i++) begin
+      if (req.valid[i]) begin
+        ok = ok && pos[i] < count;
+        for (int j = 0; j < TAGS; j++) begin
+          if (j != i && req.valid[j] && req.start[i] < req.start[j]) begin
+            ok = ok && pos[i] < pos[j];
+          end
+        end
+      end
+    end
+
+    // Every position below the count is taken
+    for (int k = 0; k < TAGS; k++) begin
+      taken = 1'b0;
+      for (int i = 0; i < TAGS; i++) begin
+        if (req.valid[i] && pos[i] == NUM_W'(k)) taken = 1'b1;
+      end
+      ok = ok && (NUM_W'(k) >= count || taken);
     end
     return ok;
   endfunction
@@ -295,6 +377,107 @@ package plc_vsel_props_pkg;
         if (NUM_W'(k) < list.count && list.way[k] == WAY_W'(i)) listed = 1'b1;
       end
       ok = ok && (!res.evict[i] || listed);
+    end
+    return ok;
+  endfunction
+
+  // Check a block placed at a slot, evicting a set of ways, clears the other residents
+  function automatic logic mask_clear(sorted_t list, logic [SLOT_W-1:0] place,
+                                      logic [TAGS-1:0] mask);
+    vsel_result_t res;
+
+    res = '0;
+    res.place = place;
+    res.evict = mask;
+    return placed_clear(sorted_request(list), sorted_result(list, res)) &&
+        sorted_evict_ok(list, res);
+  endfunction
+
+  // Check the stage 2 fields that every policy passes on
+  function automatic logic choice_copy_ok(sorted_t list, choice_t choice);
+    return choice.count == list.count && choice.any_free == list.any_free &&
+        choice.free_way == list.free_way && choice.policy == list.policy &&
+        choice.need == list.need;
+  endfunction
+
+  // Check every fitting gap takes the block without eviction
+  function automatic logic choice_fit_ok(sorted_t list, choice_t choice);
+    logic ok;
+
+    ok = 1'b1;
+    for (int k = 0; k < TAGS; k++) begin
+      if (choice.fit[k]) begin
+        ok = ok && NUM_W'(k) < list.count && mask_clear(list, choice.gap_place[k], '0);
+      end
+    end
+    return ok;
+  endfunction
+
+  // Check every candidate run takes the block once its residents are evicted
+  function automatic logic choice_run_ok(sorted_t list, choice_t choice);
+    logic ok;
+
+    ok = 1'b1;
+    for (int i = 0; i < TAGS; i++) begin
+      ok = ok && choice.cand[i] == (NUM_W'(i) < list.count);
+      if (NUM_W'(i) < list.count) begin
+        ok = ok && choice.run_len[i] != '0 && choice.run_len[i] <= list.count;
+        ok = ok && choice.run_mask[i] != '0;
+        ok = ok && mask_clear(list, choice.run_place[i], choice.run_mask[i]);
+      end
+    end
+    return ok;
+  endfunction
+
+  // Check every expansion from the least recent resident that covers the block clears it
+  function automatic logic choice_lru_ok(sorted_t list, choice_t choice);
+    logic ok;
+    logic [SLOT_W+1:0] span;
+
+    ok = 1'b1;
+    for (int j = 1; j < TAGS; j++) begin
+      if (NUM_W'(j) < list.count) begin
+        ok = ok && choice.left_pos[j] + 1'b1 >= NUM_W'(j);
+      end
+    end
+    for (int a = 0; a < TAGS; a++) begin
+      if (NUM_W'(a) < list.count) begin
+        ok = ok && choice.left_mask[a] != '0;
+      end
+      for (int b = 0; a + b < TAGS; b++) begin
+        span = (SLOT_W + 2)'(choice.left_reach[a]) + (SLOT_W + 2)'(choice.right_reach[b]);
+        if (NUM_W'(a + b + 1) < list.count && span >= (SLOT_W + 2)'(list.need)) begin
+          ok = ok && mask_clear(list, choice.left_place[a], choice.left_mask[a] | choice.right_mask[b]);
+        end
+        if (NUM_W'(a + b + 1) == list.count) begin
+          ok = ok && mask_clear(list, choice.left_first[a], choice.left_mask[a] | choice.right_mask[b]);
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // Check MAX_MIN has a run that keeps the most recent residents
+  function automatic logic choice_max_min_ok(sorted_t list, choice_t choice);
+    vsel_req_t req;
+    count_t    kept;
+    logic      ok;
+    logic      found;
+
+    req = sorted_request(list);
+    kept = max_min_kept(longest_run(req, way_order()));
+    ok = 1'b1;
+    found = 1'b0;
+    if (full_equal(req) && req.policy == POLICY_MAX_MIN) begin
+      for (int i = 0; i < TAGS; i++) begin
+        for (int k = 0; k < TAGS; k++) begin
+          if (choice.run_mask[i][list.way[k]]) begin
+            ok = ok && choice.run_min[i] <= list.rank[k];
+          end
+        end
+        if (count_t'(choice.run_min[i]) >= kept) found = 1'b1;
+      end
+      ok = ok && found;
     end
     return ok;
   endfunction
