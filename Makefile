@@ -70,22 +70,30 @@ elab:
 mutants:
 	@bash dv/mutants/run.sh
 
-FORMAL_TASKS := overlap_lru overlap_max_avg overlap_max_min max_min lru cover
+FORMAL_INDICES := 0 1 2 3 4 5 6 7
+FORMAL_TASKS := positions list_head list_entries \
+	$(foreach i,$(FORMAL_INDICES),list_order_$(i)) \
+	$(foreach i,$(FORMAL_INDICES),choice_fit_$(i)) \
+	$(foreach i,$(FORMAL_INDICES),choice_run_$(i)) \
+	$(foreach i,$(FORMAL_INDICES),choice_lru_$(i)) \
+	choice_max_min result pipeline_lru transfer glue_overlap glue_kept cover_hole \
+	overlap_lru overlap_max_avg overlap_max_min max_min lru cover
+FORMAL_JOBS ?= 2
 
-# Victim selector proofs in SymbiYosys, one folder per task
+# Victim selector proofs in SymbiYosys, one folder per task, FORMAL_JOBS at a time
 formal:
 	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I '{}' sh -c \
+	  'sby -f -d $(BUILD)/formal/{} dv/formal/plc_victim_sel.sby {} > $(BUILD)/formal/{}.log 2>&1; \
+	   echo "formal: {}: $$(grep -E "DONE" $(BUILD)/formal/{}.log | tail -n 1 | sed "s/.*DONE/DONE/")"'
 	@passed=0; failed=0; \
 	for task in $(FORMAL_TASKS); do \
-	  echo "formal: $$task"; \
-	  if sby -f -d $(BUILD)/formal/$$task dv/formal/plc_victim_sel.sby $$task \
-	      > $(BUILD)/formal/$$task.log 2>&1; then \
+	  if grep -q "DONE (PASS" $(BUILD)/formal/$$task.log; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); \
-	    tail -n 5 $(BUILD)/formal/$$task.log; \
+	    echo "failed: $$task"; tail -n 5 $(BUILD)/formal/$$task.log; \
 	  fi; \
-	  grep -E "Elapsed clock|DONE" $(BUILD)/formal/$$task.log; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

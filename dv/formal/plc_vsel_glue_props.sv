@@ -4,11 +4,16 @@ module plc_vsel_glue_props
   import plc_pkg::*;
   import plc_vsel_props_pkg::*;
 #(
+    // 0 joins the list to the request, 1 joins the stage 2 contract and the pick to the list
+    parameter int STEP          = 0,
     parameter bit CHECK_OVERLAP = 1'b1,
-    parameter bit CHECK_KEPT    = 1'b1
+    parameter bit CHECK_KEPT    = 1'b1,
+    // Fixed policy for step 1 (-1 for any)
+    parameter int POLICY        = -1
 ) (
     input vsel_req_t    req_i,
     input sorted_t      list_i,
+    input choice_t      choice_i,
     input vsel_result_t result_i
 );
 
@@ -22,37 +27,60 @@ module plc_vsel_glue_props
   assign kept = max_min_kept(longest_run(req_i, slot_order(req_i)));
   assign list_kept = max_min_kept(longest_run(list_req, way_order()));
 
-  // Join the stage contracts: the stage 1 proof gives the list, the stage 2 proofs the result
-  always_comb begin
-    assume (layout_ok(req_i));
-    assume (sorted_ok(list_i));
-    assume (sorted_from(req_i, list_i));
-    assume (placed_clear(list_req, list_res));
-    assume (sorted_evict_ok(list_i, result_i));
-    assume (way_ok(list_req, list_res));
-    assume (!(full_equal(list_req) && list_req.policy == POLICY_MAX_MIN) ||
-            ranks_kept(list_req, list_res, list_kept));
-    assume (!(full_equal(list_req) && list_req.policy == POLICY_LRU_EXPAND) ||
-            ranks_kept(list_req, list_res, count_t'(1)));
-  end
-
-  // Check the request-level properties follow
-  if (CHECK_OVERLAP) begin : g_overlap
+  if (STEP == 0) begin : g_request
+    // Take a list that matches the request and meets the list-level properties
     always_comb begin
-      a_no_overlap : assert (placed_clear(req_i, result_i));
-      a_evict_valid : assert ((result_i.evict & ~req_i.valid) == '0);
-      a_way_free : assert (way_ok(req_i, result_i));
+      assume (layout_ok(req_i));
+      assume (sorted_ok(list_i));
+      assume (sorted_from(req_i, list_i));
+      assume (placed_clear(list_req, list_res));
+      assume (sorted_evict_ok(list_i, result_i));
+      assume (way_ok(list_req, list_res));
+      assume (!(full_equal(list_req) && list_req.policy == POLICY_MAX_MIN) ||
+              ranks_kept(list_req, list_res, list_kept));
+      assume (!(full_equal(list_req) && list_req.policy == POLICY_LRU_EXPAND) ||
+              ranks_kept(list_req, list_res, count_t'(1)));
     end
-  end
 
-  if (CHECK_KEPT) begin : g_kept
+    // Check the request-level properties follow
     always_comb begin
-      a_max_min_kept :
-      assert (!(full_equal(req_i) && req_i.policy == POLICY_MAX_MIN) ||
-              ranks_kept(req_i, result_i, kept));
-      a_lru_kept :
-      assert (!(full_equal(req_i) && req_i.policy == POLICY_LRU_EXPAND) ||
-              ranks_kept(req_i, result_i, count_t'(1)));
+      if (CHECK_OVERLAP) begin
+        a_no_overlap : assert (placed_clear(req_i, result_i));
+        a_evict_valid : assert ((result_i.evict & ~req_i.valid) == '0);
+        a_way_free : assert (way_ok(req_i, result_i));
+      end
+      if (CHECK_KEPT) begin
+        a_max_min_kept :
+        assert (!(full_equal(req_i) && req_i.policy == POLICY_MAX_MIN) ||
+                ranks_kept(req_i, result_i, kept));
+        a_lru_kept :
+        assert (!(full_equal(req_i) && req_i.policy == POLICY_LRU_EXPAND) ||
+                ranks_kept(req_i, result_i, count_t'(1)));
+      end
+    end
+  end else begin : g_list
+    logic checked;
+
+    // Take a stage 2 contract for the list and a result picked from it
+    always_comb begin
+      assume (sorted_ok(list_i) && choice_copy_ok(list_i, choice_i));
+      assume (choice_fit_ok(list_i, choice_i));
+      if (POLICY != 0) assume (choice_run_ok(list_i, choice_i));
+      if (POLICY >= 0) assume (list_i.policy == policy_e'(POLICY));
+      assume (result_pick_ok(choice_i, result_i));
+    end
+
+    // Under LRU_EXPAND only a placement into a hole is checked, because the expansion
+    // contract is not proved.
+    assign checked = POLICY != 0 || (choice_i.any_free && choice_i.fit != '0);
+
+    // Check the list-level placement properties follow
+    always_comb begin
+      if (checked) begin
+        a_list_clear : assert (placed_clear(list_req, list_res));
+        a_list_evict : assert (sorted_evict_ok(list_i, result_i));
+        a_list_way : assert (way_ok(list_req, list_res));
+      end
     end
   end
 

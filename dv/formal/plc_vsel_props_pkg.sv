@@ -242,24 +242,31 @@ package plc_vsel_props_pkg;
     return ok;
   endfunction
 
-  // Check the residents follow each other around the row, and the second copy repeats the first
-  function automatic logic sorted_order_ok(sorted_t list);
+  // Check every pair of residents is apart in slot order, and the second copy repeats the first
+  function automatic logic sorted_order_ok(sorted_t list, int only = -1);
     logic              ok;
-    logic [SLOT_W+1:0] reach;
+    logic [SLOT_W-1:0] size;
+    logic [TAGS-1:0][SLOT_W+1:0] reach;
 
     ok = 1'b1;
     for (int k = 0; k < TAGS; k++) begin
-      reach = (SLOT_W + 2)'(list.start[k]) + (SLOT_W + 2)'(list.stop[k] - list.start[k]);
-      if (NUM_W'(k + 1) < list.count) begin
-        ok = ok && reach <= (SLOT_W + 2)'(list.start[k+1]);
-      end else if (NUM_W'(k + 1) == list.count) begin
-        ok = ok && reach <= (SLOT_W + 2)'(list.start[0]) + (SLOT_W + 2)'(ROW_SLOTS);
+      size = list.stop[k] - list.start[k];
+      reach[k] = (SLOT_W + 2)'(list.start[k]) + (SLOT_W + 2)'(size);
+    end
+
+    // A later resident starts after an earlier one ends, and ends before it starts again
+    for (int j = 0; j < TAGS; j++) begin
+      for (int k = j + 1; k < TAGS; k++) begin
+        if ((only < 0 || only == k) && NUM_W'(k) < list.count) begin
+          ok = ok && reach[j] <= (SLOT_W + 2)'(list.start[k]);
+          ok = ok && reach[k] <= (SLOT_W + 2)'(list.start[j]) + (SLOT_W + 2)'(ROW_SLOTS);
+        end
       end
     end
 
     for (int k = 1; k < EXT; k++) begin
       for (int n = 1; n <= TAGS; n++) begin
-        if (NUM_W'(n) == list.count && k >= n && k < 2 * n) begin
+        if ((only < 0 || only == k - n) && NUM_W'(n) == list.count && k >= n && k < 2 * n) begin
           ok = ok && list.way[k] == list.way[k-n] && list.start[k] == list.start[k-n];
           ok = ok && list.stop[k] == list.stop[k-n] && list.rank[k] == list.rank[k-n];
         end
@@ -292,6 +299,14 @@ package plc_vsel_props_pkg;
         for (int j = 0; j < TAGS; j++) begin
           if (j != i && req.valid[j] && req.start[i] < req.start[j]) begin
             ok = ok && pos[i] < pos[j];
+          end
+
+          // A later position starts after this resident ends, and ends before it starts again
+          if (j != i && req.valid[j] && pos[i] < pos[j]) begin
+            ok = ok && (SLOT_W + 2)'(req.start[i]) + (SLOT_W + 2)'(req.size[i]) <=
+                (SLOT_W + 2)'(req.start[j]);
+            ok = ok && (SLOT_W + 2)'(req.start[j]) + (SLOT_W + 2)'(req.size[j]) <=
+                (SLOT_W + 2)'(req.start[i]) + (SLOT_W + 2)'(ROW_SLOTS);
           end
         end
       end
@@ -401,12 +416,12 @@ package plc_vsel_props_pkg;
   endfunction
 
   // Check every fitting gap takes the block without eviction
-  function automatic logic choice_fit_ok(sorted_t list, choice_t choice);
+  function automatic logic choice_fit_ok(sorted_t list, choice_t choice, int only = -1);
     logic ok;
 
     ok = 1'b1;
     for (int k = 0; k < TAGS; k++) begin
-      if (choice.fit[k]) begin
+      if ((only < 0 || only == k) && choice.fit[k]) begin
         ok = ok && NUM_W'(k) < list.count && mask_clear(list, choice.gap_place[k], '0);
       end
     end
@@ -414,13 +429,13 @@ package plc_vsel_props_pkg;
   endfunction
 
   // Check every candidate run takes the block once its residents are evicted
-  function automatic logic choice_run_ok(sorted_t list, choice_t choice);
+  function automatic logic choice_run_ok(sorted_t list, choice_t choice, int only = -1);
     logic ok;
 
     ok = 1'b1;
     for (int i = 0; i < TAGS; i++) begin
       ok = ok && choice.cand[i] == (NUM_W'(i) < list.count);
-      if (NUM_W'(i) < list.count) begin
+      if ((only < 0 || only == i) && NUM_W'(i) < list.count) begin
         ok = ok && choice.run_len[i] != '0 && choice.run_len[i] <= list.count;
         ok = ok && choice.run_mask[i] != '0;
         ok = ok && mask_clear(list, choice.run_place[i], choice.run_mask[i]);
@@ -430,7 +445,7 @@ package plc_vsel_props_pkg;
   endfunction
 
   // Check every expansion from the least recent resident that covers the block clears it
-  function automatic logic choice_lru_ok(sorted_t list, choice_t choice);
+  function automatic logic choice_lru_ok(sorted_t list, choice_t choice, int only = -1);
     logic ok;
     logic [SLOT_W+1:0] span;
 
@@ -444,7 +459,7 @@ package plc_vsel_props_pkg;
       if (NUM_W'(a) < list.count) begin
         ok = ok && choice.left_mask[a] != '0;
       end
-      for (int b = 0; a + b < TAGS; b++) begin
+      for (int b = 0; (only < 0 || only == a) && a + b < TAGS; b++) begin
         span = (SLOT_W + 2)'(choice.left_reach[a]) + (SLOT_W + 2)'(choice.right_reach[b]);
         if (NUM_W'(a + b + 1) < list.count && span >= (SLOT_W + 2)'(list.need)) begin
           ok = ok && mask_clear(list, choice.left_place[a], choice.left_mask[a] | choice.right_mask[b]);
@@ -480,6 +495,49 @@ package plc_vsel_props_pkg;
       ok = ok && found;
     end
     return ok;
+  endfunction
+
+  // Check a result is one of the stage 2 candidates the policy allows
+  function automatic logic result_pick_ok(choice_t choice, vsel_result_t res);
+    logic              picked;
+    logic [SLOT_W+1:0] span;
+    logic [TAGS-1:0]   mask;
+
+    picked = 1'b0;
+    if (choice.count == '0) begin
+      picked = res.evict == '0;
+    end else if (choice.any_free && choice.fit != '0) begin
+      for (int k = 0; k < TAGS; k++) begin
+        if (choice.fit[k] && res.place == choice.gap_place[k] && res.evict == '0 &&
+            res.way == choice.free_way) begin
+          picked = 1'b1;
+        end
+      end
+    end else if (choice.policy != POLICY_LRU_EXPAND) begin
+      for (int i = 0; i < TAGS; i++) begin
+        if (choice.cand[i] && res.place == choice.run_place[i] &&
+            res.evict == choice.run_mask[i] && res.evict[res.way]) begin
+          picked = 1'b1;
+        end
+      end
+    end else begin
+      for (int a = 0; a < TAGS; a++) begin
+        for (int b = 0; a + b < TAGS; b++) begin
+          span = (SLOT_W + 2)'(choice.left_reach[a]) + (SLOT_W + 2)'(choice.right_reach[b]);
+          mask = choice.left_mask[a] | choice.right_mask[b];
+          if (res.evict == mask && res.evict[res.way]) begin
+            if (NUM_W'(a + b + 1) < choice.count && span >= (SLOT_W + 2)'(choice.need) &&
+                res.place == choice.left_place[a]) begin
+              picked = 1'b1;
+            end
+            if (NUM_W'(a + b + 1) == choice.count && res.place == choice.left_first[a]) begin
+              picked = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    return picked;
   endfunction
 
 endpackage

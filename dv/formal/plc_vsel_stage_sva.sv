@@ -52,6 +52,7 @@ module plc_vsel_stage_sva
   int unsigned position_checks;
   int unsigned sort_checks;
   int unsigned choice_checks;
+  int unsigned pick_checks;
   int unsigned result_checks;
   int unsigned failures = 0;
 
@@ -119,6 +120,7 @@ module plc_vsel_stage_sva
       position_checks <= 0;
       sort_checks <= 0;
       choice_checks <= 0;
+      pick_checks <= 0;
       result_checks <= 0;
     end else begin
       if (valid_i) begin
@@ -128,6 +130,9 @@ module plc_vsel_stage_sva
       if (r1_valid_q) begin
         choice_checks <= choice_checks + 1;
         result_checks <= result_checks + 1;
+      end
+      if (r2_valid_q) begin
+        pick_checks <= pick_checks + 1;
       end
     end
   end
@@ -158,6 +163,15 @@ module plc_vsel_stage_sva
   else begin
     failures++;
     $display("ERROR: stage 2 does not match the list: list %p stage 2 %p", list_q[0], choice);
+  end
+
+  // Check the result is a stage 2 candidate
+  a_result_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r2_valid_q |=> valid_o && result_pick_ok($past(choice), result_o))
+  else begin
+    failures++;
+    $display("ERROR: result is no candidate: stage 2 %p result %p", $past(choice), result_o);
   end
 
   // Check the result against the stage 1 list

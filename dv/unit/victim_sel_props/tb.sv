@@ -173,10 +173,12 @@ module tb;
     $display("position checks: %0d", dut.u_place.u_stage.position_checks);
     $display("stage 1 list checks: %0d", dut.u_place.u_stage.sort_checks);
     $display("stage 2 checks: %0d", dut.u_place.u_stage.choice_checks);
+    $display("pick checks: %0d", dut.u_place.u_stage.pick_checks);
     $display("result checks: %0d", dut.u_place.u_stage.result_checks);
     checks = dut.u_props.overlap_checks + dut.u_props.max_min_checks + dut.u_props.lru_checks +
         dut.u_place.u_stage.position_checks + dut.u_place.u_stage.sort_checks +
-        dut.u_place.u_stage.choice_checks + dut.u_place.u_stage.result_checks;
+        dut.u_place.u_stage.choice_checks + dut.u_place.u_stage.pick_checks +
+        dut.u_place.u_stage.result_checks;
     failures = dut.u_props.failures + dut.u_place.u_stage.failures;
     $display("%0d passed, %0d failed", checks - failures, failures);
     $finish;
