@@ -71,13 +71,12 @@ mutants:
 	@bash dv/mutants/run.sh
 
 FORMAL_INDICES := 0 1 2 3 4 5 6 7
-FORMAL_TASKS := positions list_head list_entries \
-	$(foreach i,$(FORMAL_INDICES),list_order_$(i)) \
+FORMAL_TASKS := positions list_head list_entries list_order \
 	$(foreach i,$(FORMAL_INDICES),choice_fit_$(i)) \
 	$(foreach i,$(FORMAL_INDICES),choice_run_$(i)) \
-	$(foreach i,$(FORMAL_INDICES),choice_lru_$(i)) \
-	choice_max_min result pipeline_lru transfer glue_overlap glue_kept cover_hole \
-	overlap_lru overlap_max_avg overlap_max_min max_min lru cover
+	$(foreach i,$(FORMAL_INDICES),pick_$(i)) \
+	result_hole result_lru result_max_min pipeline_lru transfer glue_overlap glue_kept \
+	cover_hole overlap_lru overlap_max_avg overlap_max_min max_min lru cover
 FORMAL_JOBS ?= 2
 
 # Victim selector proofs in SymbiYosys, one folder per task, FORMAL_JOBS at a time

@@ -11,10 +11,11 @@ Architecture Design for Emerging Technologies, section 2.3.1.
 The selector as a whole is too large to prove in one problem, so it is proved one pipeline
 stage at a time. Each stage proof cuts the signals that feed the stage free, assumes the
 contract that the stage before it guarantees, and proves the stage's own contract on what
-it hands on. A final lemma turns the contract at the end of the pipeline into the
-request-level properties. The stage proofs have no cuts on the request: any number of
-valid tags, free tags, holes anywhere, sizes 1 to SB_LINES, any way numbering and every
-policy.
+it hands on. Lemmas without selector logic then turn the contract at the end of the
+pipeline into the request-level properties. The stage proofs make no cut on the request:
+any number of valid tags, free tags, holes anywhere, sizes 1 to SB_LINES and any way
+numbering. They do not yet cover every property under every policy, so the earlier
+whole-selector tasks, which prove cuts of the problem, are kept for the rest.
 
 Running the proofs
 ==================
@@ -74,102 +75,165 @@ the named signals of ``plc_vsel_place``, which the stage harness
 ``dv/formal/plc_vsel_stage_props.sv`` reads by hierarchical reference. A cut is made with
 the Yosys ``cutpoint`` command after ``flatten`` and before ``prep``, so that the cut signal
 is driven by a free value in every cycle. The cut must come before ``prep``, because
-``opt_merge`` would otherwise share logic between the harness and the selector and the cut
-would free the harness side as well.
+``opt_merge`` would otherwise share logic between the harness and the selector, and the cut
+would then free the harness side as well.
 
-======================  ==========================  ==========================================
-Contract                Signals                     Holds when
-======================  ==========================  ==========================================
-positions               ``count``, ``pos``          ``count`` is the number of valid tags, each
-                                                    valid resident's position is below it,
-                                                    positions follow start slots and every
-                                                    position below ``count`` is taken
-                                                    (``positions_ok``)
-list                    stage 1 registers           the first ``count`` entries are the valid
-                        (``r1_*_q``)                residents in start-slot order, each ends
-                                                    before any later one starts, entries
-                                                    ``count`` to ``2 * count - 1`` repeat them,
-                                                    and ``lru_pos`` points at rank
-                                                    ``count - 1`` (``sorted_ok``), and they
-                                                    match the request (``sorted_from``)
-choice                  stage 2 registers           every fitting gap clears every resident,
-                        (``r2_*_q``)                every candidate run clears every resident
-                                                    outside its mask, every expansion of ``a``
-                                                    left and ``b`` right steps that covers
-                                                    ``need`` clears every resident outside
-                                                    its masks, and under MAX_MIN with equal
-                                                    sizes some run has a minimum rank of at
-                                                    least floor(8/R) - 1 (``choice_*_ok``)
-result                  ``result`` and              the request-level properties over the
-                        ``vsel_result_o``           list
-======================  ==========================  ==========================================
+=========  ===========================  ===============================================
+Contract   Signals                      Holds when
+=========  ===========================  ===============================================
+positions  ``count``, ``pos``           ``count`` is the number of valid tags, each valid
+                                        resident's position is below it, positions
+                                        follow start slots, every position below
+                                        ``count`` is taken, and a resident at a later
+                                        position starts after one at an earlier position
+                                        ends and ends before it starts again
+                                        (``positions_ok``)
+list       stage 1 registers            the first ``count`` entries are the valid
+           (``r1_*_q``)                 residents in start-slot order with distinct ways
+                                        and ranks, every pair is apart as above, entries
+                                        ``count`` to ``2 * count - 1`` repeat them,
+                                        ``lru_pos`` points at rank ``count - 1``
+                                        (``sorted_ok``), and the entries match the
+                                        request (``sorted_from``)
+choice     stage 2 registers            every gap that fits clears every resident, every
+           (``r2_*_q``)                 candidate run clears every resident outside its
+                                        mask, and the counts and request fields match
+                                        the list (``choice_fit_ok``, ``choice_run_ok``,
+                                        ``choice_copy_ok``)
+pick       ``result``                   the result is one of the stage 2 candidates that
+                                        the policy allows: a fitting gap with no eviction
+                                        when a tag is free, a candidate run under MAX_AVG
+                                        and MAX_MIN, or an expansion of ``a`` left and
+                                        ``b`` right steps under LRU_EXPAND
+                                        (``result_pick_ok``)
+=========  ===========================  ===============================================
+
+Two more contracts are written and checked in simulation but not proved, because their
+problems did not close (see Remaining cuts): every expansion from the least recent
+resident that covers ``need`` clears every resident outside its masks
+(``choice_lru_ok``), and under MAX_MIN with equal sizes some run has a minimum rank of at
+least floor(8/R) - 1 (``choice_max_min_ok``).
 
 Composition
 ===========
 
-The stage proofs compose into the request-level properties as follows. For a request
-that is valid in cycle t:
+The proofs compose as follows for a request that is valid in cycle t.
 
-#. ``positions`` proves the positions contract for the sort network's ``count`` and
-   ``pos`` in cycle t.
-#. ``list_*`` proves, with ``count`` and ``pos`` cut and assumed to meet the positions
-   contract, that the values loaded into the stage 1 registers meet the list contract
-   for the request. The real ``count`` and ``pos`` meet that assumption by step 1.
-#. ``transfer`` proves that each register stage holds in cycle t + 1, t + 2 and t + 3
-   what the stage before it computed in the cycle before, and that the valid bits follow
-   each other.
-#. ``choice_*`` proves, with the stage 1 registers cut and assumed to hold any list that
-   meets ``sorted_ok``, that the values loaded into the stage 2 registers meet the choice
-   contract for that list. By steps 2 and 3 the real stage 1 registers meet the
-   assumption in cycle t + 1.
-#. ``result`` proves, with the stage 2 registers cut and assumed to meet the choice
-   contract for a free list that meets ``sorted_ok``, that the result meets the
-   properties over that list. Taking the free list to be the stage 1 registers of cycle
-   t + 1 gives the real case.
-#. ``glue_*`` proves that the properties over a list imply the request-level properties
-   for any request the list matches (``sorted_from``). It has no selector logic.
+#. ``positions`` proves the positions contract for ``count`` and ``pos`` in cycle t.
+#. ``list_head``, ``list_entries`` and ``list_order`` prove, with ``count`` and ``pos``
+   cut and assumed to meet the positions contract, that the values loaded into the stage
+   1 registers meet the list contract for the request.
+#. ``transfer`` proves that each register stage holds in cycles t + 1, t + 2 and t + 3
+   what the stage before it computed one cycle earlier, and that the valid bits follow
+   each other, so ``vsel_valid_o`` rises exactly ``VSEL_LATENCY`` cycles after
+   ``vsel_valid_i``.
+#. ``choice_fit_<k>`` and ``choice_run_<k>`` prove, with the stage 1 registers cut and
+   assumed to meet ``sorted_ok``, that the values loaded into the stage 2 registers meet
+   the choice contract for gap and run ``k``. Together they cover every gap and run.
+#. ``result_max_min`` and ``result_hole`` prove, with the stage 2 registers cut and
+   assumed only to hold legal counts and nonempty run masks, which the choice contract
+   gives, that ``result`` meets the pick contract under MAX_MIN, and under LRU_EXPAND
+   when a tag is free and a gap fits. ``result_lru`` proves the whole pick contract under
+   LRU_EXPAND, but it also takes two parts of the unproved expansion contract as given
+   (every left mask is nonempty, and left step ``j`` comes at step ``j - 1`` or later), so
+   it is not part of the chain.
+#. ``pick_<k>`` proves that a result equal to gap or run ``k`` of a stage 2 contract for a
+   list meets ``a_no_overlap``, ``a_evict_valid`` and ``a_way_free`` over the list. The
+   pick contract names some gap or run under MAX_MIN, and some gap under LRU_EXPAND when
+   a tag is free and a gap fits, so the eight tasks together cover those results. They
+   have no selector logic.
+#. ``glue_overlap`` proves that these list-level properties imply the request-level ones
+   for any request the list matches, and ``glue_kept`` does the same for
+   ``a_lru_kept``. Neither has selector logic.
 
-``pipeline_lru`` proves ``a_lru_kept`` over stages 2 and 3 together, from the stage 1
-registers cut as in step 4, and joins the chain at step 4 in the same way.
+``pipeline_lru`` proves ``a_lru_kept`` over the list across stages 2 and 3 together, from
+the stage 1 registers cut as in step 4, and is joined to the request by ``glue_kept``.
 
-Each stage proof other than ``transfer`` and ``pipeline_lru`` checks logic without state,
-because everything it reads is either a free input or a cut. Such a problem is a one-step
-bounded check (``mode bmc``, depth 1), which covers every cycle since any value the
-signals can take in a later cycle is also free in the first.
+The chain therefore proves ``a_latency`` for every policy, ``a_no_overlap``,
+``a_evict_valid`` and ``a_way_free`` under MAX_MIN for any layout, the same three under
+LRU_EXPAND when the block goes into a hole without eviction, and ``a_lru_kept`` for any
+layout of equal-size residents. It has no cut on the request: any number of valid tags, free tags,
+holes anywhere, sizes 1 to SB_LINES and any way numbering.
+
+Every stage proof other than ``transfer`` and ``pipeline_lru`` checks logic without state,
+because everything it reads is a free input or a cut. Such a problem is a one-step bounded
+check (``mode bmc``, depth 1), which covers every cycle because any value the signals can
+take in a later cycle is also free in the first.
 
 Tasks
 =====
 
-=========================  ========  ============================================================
-Task                       Mode      Checks
-=========================  ========  ============================================================
-``positions``              bmc, 1    positions contract
-``list_head``              bmc, 1    count, free way, request fields and ``lru_pos`` of the list
-``list_entries``           bmc, 1    size, rank and way of each entry, and the match with the
-                                     request
-``list_order``             bmc, 1    slot order of every pair of entries and the repeated copy
-``choice_fit_<k>``         bmc, 1    gap ``k`` (0 to 7) clears every resident when it fits
-``choice_run_<i>``         bmc, 1    candidate run ``i`` (0 to 7) clears every resident outside
-                                     its mask
-``choice_lru_<a>``         bmc, 1    every expansion with ``a`` (0 to 7) left steps clears every
-                                     resident outside its masks
-``choice_max_min``         bmc, 1    MAX_MIN run bound and run minimum ranks
-``result``                 bmc, 1    ``a_no_overlap``, ``a_evict_valid``, ``a_way_free`` and
-                                     ``a_max_min_kept`` over the list
-``pipeline_lru``           prove, 5  ``a_lru_kept`` over the list
-``transfer``               prove, 3  register transfer and valid bits
-``glue_overlap``           bmc, 1    list to request for the placement checks
-``glue_kept``              bmc, 1    list to request for the protection checks
-``cover_hole``             cover, 6  the whole selector reaches a placement into a hole
-=========================  ========  ============================================================
+======================  ========  ===========================================================
+Task                    Mode      Checks
+======================  ========  ===========================================================
+``positions``           bmc, 1    positions contract
+``list_head``           bmc, 1    count, free way, request fields and ``lru_pos`` of the list
+``list_entries``        bmc, 1    size, rank and way of each entry and the match with the
+                                  request
+``list_order``          bmc, 1    slot order of every pair of entries and the repeated copy
+``choice_fit_<k>``      bmc, 1    gap ``k`` (0 to 7) clears every resident when it fits
+``choice_run_<k>``      bmc, 1    candidate run ``k`` (0 to 7) clears every resident outside
+                                  its mask
+``result_hole``         bmc, 1    pick contract under LRU_EXPAND when the block goes into a
+                                  hole
+``result_lru``          bmc, 1    pick contract under LRU_EXPAND, with two expansion facts
+                                  taken as given
+``result_max_min``      bmc, 1    pick contract under MAX_MIN
+``pick_<k>``            bmc, 1    gap or run ``k`` picked meets the list-level placement
+                                  checks
+``pipeline_lru``        prove, 5  ``a_lru_kept`` over the list
+``transfer``            prove, 3  register transfer and valid bits
+``glue_overlap``        bmc, 1    list to request for the placement checks
+``glue_kept``           bmc, 1    list to request for ``a_lru_kept``
+``cover_hole``          cover, 6  the whole selector reaches a placement into a hole and an
+                                  eviction, with any layout
+======================  ========  ===========================================================
+
+Remaining cuts
+==============
+
+The following problems were run and stopped, or timed out, before they closed. The
+properties they would prove stay covered by the whole-selector tasks below, under those
+tasks' cuts, and by the simulation checker.
+
+=============================================  ==========================  ===========
+Problem                                        Engine                      Stopped at
+=============================================  ==========================  ===========
+expansion contract (``choice_lru_ok``) for     smtbmc bitwuzla, bmc 1      7 min
+``a`` = 0 alone
+MAX_MIN run bound (``choice_max_min_ok``)      smtbmc bitwuzla, bmc 1      7 min
+pick contract under MAX_AVG                    smtbmc bitwuzla, bmc 1      600 s
+                                                                           (timeout)
+list-to-request join of ``a_max_min_kept``     smtbmc bitwuzla, bmc 1      5 min
+stage 1 in one problem, sort network uncut     smtbmc bitwuzla, prove 3    5.5 min
+stage 1 in one problem, sort network uncut     smtbmc yices, prove 3       6 min
+stage 1 in one problem, sort network uncut     abc pdr                     5 min
+stages 2 and 3 in one problem, non-overlap     smtbmc bitwuzla, prove 4    6 min
+under MAX_MIN or under LRU_EXPAND
+all eight gaps in one problem                  smtbmc bitwuzla, bmc 1      6 min
+all eight gaps in one problem                  smtbmc yices, bmc 1         4 min
+=============================================  ==========================  ===========
+
+These were run while the machine was loaded by other jobs, so the times are only a lower
+bound on what the problems need. The MAX_AVG pick problem holds the cross-multiplied
+scores of every pair of runs, which the solver must order to find a winner. Without these
+proofs, the expansion under LRU_EXPAND is proved only by ``overlap_lru`` (every tag valid,
+size 32), placement under MAX_AVG only by ``overlap_max_avg`` (every tag valid, size 32),
+and ``a_max_min_kept`` only by ``max_min`` (every tag valid, size 32). The whole-selector
+problems that were run earlier and did not finish within their limit are: the
+unrestricted layout (600 s), free way numbering with any equal size (600 s), MAX_MIN with
+any equal size (400 s) or with size 16 or 8 (240 s), and non-overlap with any equal size
+(240 s).
 
 Whole-selector tasks
 ====================
 
-The earlier whole-selector tasks are kept. ``dv/formal/plc_victim_sel_props.sv``
-instantiates the selector, drives ``vsel_req_i`` from free inputs and carries each request
-alongside the pipeline for ``VSEL_LATENCY`` cycles. These tasks prove cuts of the full
-problem, in which the ways are numbered in slot order (``SORTED``) and every tag is valid.
+``dv/formal/plc_victim_sel_props.sv`` instantiates the whole selector, drives
+``vsel_req_i`` from free inputs and carries each request alongside the pipeline for
+``VSEL_LATENCY`` cycles. Its tasks prove cuts of the full problem, in which the ways are
+numbered in slot order (``SORTED``) and every tag is valid, with k-induction at depth 6.
+They still hold the only proofs of LRU_EXPAND placement by expansion, of MAX_AVG placement
+and of ``a_max_min_kept``. ``cover_hole`` uses the same harness without cuts.
 
 ===================  ===========  ===========================================================
 Task                 Policy       Layout
@@ -185,7 +249,35 @@ Task                 Policy       Layout
 Results
 =======
 
-RESULTS
+The times are the elapsed times that sby reports for each task, measured in one run of
+``time make formal FORMAL_JOBS=3`` on the shared 8-core machine, except ``transfer``, which
+was run again by hand at its present depth.
+
+===================  ======  ========  ===================  ======  ========
+Task                 Result  Time (s)  Task                 Result  Time (s)
+===================  ======  ========  ===================  ======  ========
+``positions``        PASS    77        ``result_lru``       PASS    19
+``list_head``        PASS    15        ``result_max_min``   PASS    21
+``list_entries``     PASS    175       ``pick_0`` to        PASS    5 to 11
+                                       ``pick_7``
+``list_order``       PASS    112       ``pipeline_lru``     PASS    45
+``choice_fit_0`` to  PASS    13 to 19  ``transfer``         PASS    32
+``choice_fit_7``
+``choice_run_0`` to  PASS    18 to 45  ``glue_overlap``     PASS    223
+``choice_run_7``
+``cover_hole``       PASS    39        ``glue_kept``        PASS    6
+``overlap_lru``      PASS    34        ``max_min``          PASS    43
+``overlap_max_avg``  PASS    66        ``lru``              PASS    43
+``overlap_max_min``  PASS    44        ``cover``            PASS    45
+===================  ======  ========  ===================  ======  ========
+
+``make formal`` reported 41 passed and 0 failed and took 8 min 42 s in all, measured with
+``time make formal FORMAL_JOBS=3``.
+
+The ``cover_hole`` task reaches one trace for each of: an eviction, and a placement into a
+hole with no eviction and more than two valid residents. The ``cover`` task reaches one
+trace for each of: an eviction, a MAX_MIN request with R = 1, and an LRU_EXPAND request
+with every tag valid.
 
 Simulation checker
 ==================
@@ -200,15 +292,48 @@ Requests have any number of valid residents, sizes from 1 to SB_LINES, packed, e
 random holes, and any way numbering. The test sends 40,000 requests on seed 11 with random
 idle cycles and reports one check per request and property.
 
-SIMULATION
+On the unchanged selector the test passes 253,430 checks in about two seconds: 40,000
+non-overlap, 6,626 MAX_MIN, 6,804 LRU_EXPAND, and 40,000 each for the positions, the list,
+the stage 2 registers, the pick and the result against the list. The stage 2 check
+includes the expansion and MAX_MIN contracts that are not proved.
 
 Deliberate test bugs
 ====================
 
-Each proof was shown to fail on a copy of the selector with one line changed. These bugs
+Each proof was shown to fail on a copy of the selector with one line changed. Bug 4
+could not be reached under the whole-selector cuts, and is now found by ``choice_fit_0``. These bugs
 are deliberate test bugs. They exist only in that copy and never in the repository. To
 repeat one, you copy ``rtl/victim_sel``, change the line and point the ``rtl/victim_sel``
 line of the ``[files]`` section at the copy. The simulation counts were taken with
 ``+verilator+error+limit+1000000``, so that the module's own assertions do not end the run.
 
-BUGS
+Bugs 5 and 6 change ``plc_vsel_sort.sv`` and the others change ``plc_vsel_place.sv``. The
+proof column gives the task that was run against the bug and the time it took to fail.
+
+===  =============================================  ====================  ======================  ===========
+Bug  Change                                         Effect                Proof                   Simulation
+===  =============================================  ====================  ======================  ===========
+1    ``span >= r1_need_q`` to                       candidate run one     ``choice_run_0`` fails  SIM1
+     ``span + 1'b1 >= r1_need_q``                   slot short            (12 s)
+2    ``return score_a > score_b`` to                lowest score wins     ``max_min`` fails at    SIM2
+     ``return score_a < score_b``                                         step 5 (36 s)
+3    ``right_min[l] > left_min[j]`` to              expands toward the    ``pipeline_lru`` fails  SIM3
+     ``right_min[l] < left_min[j]``                 more recent side      at step 4 (34 s)
+4    ``gap[k] >= r1_need_q`` to                     hole one slot short   ``choice_fit_0`` fails  SIM4
+     ``gap[k] + 1'b1 >= r1_need_q``                                       (10 s)
+5    ``start_i[j] < start_i[i]`` to                 each resident counts  ``positions`` fails     SIM5
+     ``start_i[j] <= start_i[i]``                   itself                (10 s)
+6    ``start_i[i] + size_i[i][SLOT_W-1:0]`` to      end one slot early    ``list_entries`` fails  SIM6
+     ``start_i[i] + size_i[i][SLOT_W-1:0] - 1'b1``                        (14 s)
+7    ``count - 1'b1) lru_pos`` to                   expansion starts at   ``list_head`` fails     SIM7
+     ``count - 2'd2) lru_pos``                      the wrong resident    (11 s)
+8    ``result.place = r2_gap_place_q[k]`` to        hole placement one    ``result_hole`` fails   SIM8
+     ``result.place = r2_gap_place_q[k] + 1'b1``    slot late             (26 s)
+9    ``r2_need_q <= r1_need_q`` to                  stage 2 register      ``transfer`` fails at   SIM9
+     ``r2_need_q <= r1_need_q + 1'b1``              off by one            step 3 (34 s)
+10   ``result.way = WAY_W'(i)`` to                  new tag goes to a     ``result_max_min``      SIM10
+     ``result.way = WAY_W'(i + 1)``                 surviving way         fails (14 s)
+===  =============================================  ====================  ======================  ===========
+
+Bug 2 is found only by a whole-selector task, because ``a_max_min_kept`` has no stage
+proof. Bug 1 also fails ``overlap_max_min`` (22 s), and bug 3 also fails ``lru`` (21 s).

@@ -6,16 +6,15 @@ list_head stage comb sort_cut
 list_entries stage comb sort_cut
 list_order stage comb sort_cut
 --pycode-begin--
-for part, cut in (("choice_fit", "list_cut"), ("choice_run", "list_cut")):
+for part, tags in (("choice_fit", "stage comb list_cut"), ("choice_run", "stage comb list_cut"), ("pick", "glue comb")):
   for index in range(8):
-    output(f"{part}_{index} stage comb {cut} indexed")
+    output(f"{part}_{index} {tags} indexed")
 --pycode-end--
-result stage comb choice_cut
+result_hole stage comb choice_cut
+result_lru stage comb choice_cut
+result_max_min stage comb choice_cut
 pipeline_lru stage list_cut
 transfer stage
-pick_lru glue comb
-pick_max_avg glue comb
-pick_max_min glue comb
 glue_overlap glue comb
 glue_kept glue comb
 cover_hole whole
@@ -32,7 +31,7 @@ comb: depth 1
 pipeline_lru: mode prove
 pipeline_lru: depth 5
 transfer: mode prove
-transfer: depth 3
+transfer: depth 5
 overlap: mode prove
 overlap: depth 6
 max_min: mode prove
@@ -56,15 +55,17 @@ list_order: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rt
 --pycode-begin--
 if "indexed" in tags:
   part, index = task.rsplit("_", 1)
-  stage, number = {"list_order": (1, 3), "choice_fit": (3, 1), "choice_run": (3, 2)}[part]
-  output(f"read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE={stage} -G PART={number} -G INDEX={index}")
+  if part == "pick":
+    output(f"read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G STEP=1 -G INDEX={index}")
+  else:
+    stage, number = {"list_order": (1, 3), "choice_fit": (3, 1), "choice_run": (3, 2)}[part]
+    output(f"read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE={stage} -G PART={number} -G INDEX={index}")
 --pycode-end--
-result: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4
+result_hole: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=0 -G PART=1
+result_lru: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=0
+result_max_min: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=2
 pipeline_lru: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=2 -G POLICY=0
 transfer: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=5
-pick_lru: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G STEP=1 -G POLICY=0
-pick_max_avg: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G STEP=1 -G POLICY=1
-pick_max_min: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G STEP=1 -G POLICY=2
 glue_overlap: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G CHECK_KEPT=0
 glue_kept: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G CHECK_OVERLAP=0
 cover_hole: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_victim_sel_props.sv --top plc_victim_sel_props -G CHECK_MAX_MIN=0 -G CHECK_LRU=0 -G SIZE=0 -G SORTED=0

@@ -126,8 +126,9 @@ module plc_victim_sel_props
     // Reach a placement into a hole, which needs a free tag
     if (SIZE == 0) begin : g_hole
       c_hole :
-      cover property (@(posedge clk_i) pending_q[LAST] && vsel_result_o.evict == '0 &&
-                      $countones(req_q[LAST].valid) > 2);
+      cover property (@(posedge clk_i) pending_q[LAST] && vsel_result_o.evict == '0 && $countones(
+          req_q[LAST].valid
+      ) > 2);
     end
   end
 

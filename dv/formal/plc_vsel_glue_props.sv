@@ -9,7 +9,9 @@ module plc_vsel_glue_props
     parameter bit CHECK_OVERLAP = 1'b1,
     parameter bit CHECK_KEPT    = 1'b1,
     // Fixed policy for step 1 (-1 for any)
-    parameter int POLICY        = -1
+    parameter int POLICY        = -1,
+    // Stage 2 gap and run joined by step 1
+    parameter int INDEX         = 0
 ) (
     input vsel_req_t    req_i,
     input sorted_t      list_i,
@@ -19,13 +21,9 @@ module plc_vsel_glue_props
 
   vsel_req_t    list_req;
   vsel_result_t list_res;
-  count_t       kept;
-  count_t       list_kept;
 
   assign list_req = sorted_request(list_i);
   assign list_res = sorted_result(list_i, result_i);
-  assign kept = max_min_kept(longest_run(req_i, slot_order(req_i)));
-  assign list_kept = max_min_kept(longest_run(list_req, way_order()));
 
   if (STEP == 0) begin : g_request
     // Take a list that matches the request and meets the list-level properties
@@ -36,10 +34,11 @@ module plc_vsel_glue_props
       assume (placed_clear(list_req, list_res));
       assume (sorted_evict_ok(list_i, result_i));
       assume (way_ok(list_req, list_res));
-      assume (!(full_equal(list_req) && list_req.policy == POLICY_MAX_MIN) ||
-              ranks_kept(list_req, list_res, list_kept));
-      assume (!(full_equal(list_req) && list_req.policy == POLICY_LRU_EXPAND) ||
-              ranks_kept(list_req, list_res, count_t'(1)));
+      assume (!(full_equal(
+          list_req
+      ) && list_req.policy == POLICY_LRU_EXPAND) || ranks_kept(
+          list_req, list_res, count_t'(1)
+      ));
     end
 
     // Check the request-level properties follow
@@ -50,33 +49,37 @@ module plc_vsel_glue_props
         a_way_free : assert (way_ok(req_i, result_i));
       end
       if (CHECK_KEPT) begin
-        a_max_min_kept :
-        assert (!(full_equal(req_i) && req_i.policy == POLICY_MAX_MIN) ||
-                ranks_kept(req_i, result_i, kept));
         a_lru_kept :
-        assert (!(full_equal(req_i) && req_i.policy == POLICY_LRU_EXPAND) ||
-                ranks_kept(req_i, result_i, count_t'(1)));
+        assert (!(full_equal(
+            req_i
+        ) && req_i.policy == POLICY_LRU_EXPAND) || ranks_kept(
+            req_i, result_i, count_t'(1)
+        ));
       end
     end
   end else begin : g_list
-    logic checked;
+    logic fit_picked;
+    logic run_picked;
 
-    // Take a stage 2 contract for the list and a result picked from it
+    // Take the stage 2 contract for one gap and one run of the list
     always_comb begin
       assume (sorted_ok(list_i) && choice_copy_ok(list_i, choice_i));
-      assume (choice_fit_ok(list_i, choice_i));
-      if (POLICY != 0) assume (choice_run_ok(list_i, choice_i));
+      assume (choice_fit_ok(list_i, choice_i, INDEX));
+      if (POLICY != 0) assume (choice_run_ok(list_i, choice_i, INDEX));
       if (POLICY >= 0) assume (list_i.policy == policy_e'(POLICY));
-      assume (result_pick_ok(choice_i, result_i));
     end
 
-    // Under LRU_EXPAND only a placement into a hole is checked, because the expansion
-    // contract is not proved.
-    assign checked = POLICY != 0 || (choice_i.any_free && choice_i.fit != '0);
+    // Pick that gap or run, as the result check allows
+    assign fit_picked = choice_i.fit[INDEX] && result_i.place == choice_i.gap_place[INDEX] &&
+        result_i.evict == '0 && result_i.way == choice_i.free_way && choice_i.any_free;
+    assign run_picked = POLICY != 0 && choice_i.cand[INDEX] &&
+        result_i.place == choice_i.run_place[INDEX] && result_i.evict == choice_i.run_mask[INDEX] &&
+        result_i.evict[result_i.way];
 
-    // Check the list-level placement properties follow
+    // Check the list-level placement properties follow. Under LRU_EXPAND only a placement
+    // into a hole is joined, because the expansion contract is not proved.
     always_comb begin
-      if (checked) begin
+      if (fit_picked || run_picked) begin
         a_list_clear : assert (placed_clear(list_req, list_res));
         a_list_evict : assert (sorted_evict_ok(list_i, result_i));
         a_list_way : assert (way_ok(list_req, list_res));

@@ -13,45 +13,45 @@ package plc_vsel_props_pkg;
 
   // Stage 1 registers of the selector: residents in slot order, repeated once
   typedef struct packed {
-    logic [NUM_W-1:0]            count;
-    logic                        any_free;
-    logic [WAY_W-1:0]            free_way;
-    logic [NUM_W-1:0]            lru_pos;
-    policy_e                     policy;
-    logic [SLOT_W:0]             need;
-    logic [EXT-1:0][WAY_W-1:0]   way;
-    logic [EXT-1:0][SLOT_W-1:0]  start;
-    logic [EXT-1:0][SLOT_W-1:0]  stop;
-    logic [SLOT_W:0]             first_size;
-    logic [EXT-1:0][RANK_W-1:0]  rank;
+    logic [NUM_W-1:0]           count;
+    logic                       any_free;
+    logic [WAY_W-1:0]           free_way;
+    logic [NUM_W-1:0]           lru_pos;
+    policy_e                    policy;
+    logic [SLOT_W:0]            need;
+    logic [EXT-1:0][WAY_W-1:0]  way;
+    logic [EXT-1:0][SLOT_W-1:0] start;
+    logic [EXT-1:0][SLOT_W-1:0] stop;
+    logic [SLOT_W:0]            first_size;
+    logic [EXT-1:0][RANK_W-1:0] rank;
   } sorted_t;
 
   localparam int unsigned SUM_W = $clog2(TAGS * TAGS + 1);
 
   // Stage 2 registers of the selector
   typedef struct packed {
-    logic [NUM_W-1:0]             count;
-    logic                         any_free;
-    logic [WAY_W-1:0]             free_way;
-    policy_e                      policy;
-    logic [SLOT_W:0]              need;
-    logic [TAGS-1:0]              fit;
-    logic [TAGS-1:0][SLOT_W:0]    gap;
-    logic [TAGS-1:0][SLOT_W-1:0]  gap_place;
-    logic [TAGS-1:0]              cand;
-    logic [TAGS-1:0][SLOT_W:0]    run_span;
-    logic [TAGS-1:0][SLOT_W-1:0]  run_place;
-    logic [TAGS-1:0][NUM_W-1:0]   run_len;
-    logic [TAGS-1:0][RANK_W-1:0]  run_min;
-    logic [TAGS-1:0][SUM_W-1:0]   run_sum;
-    logic [TAGS-1:0][TAGS-1:0]    run_mask;
-    logic [TAGS-1:0][NUM_W-1:0]   left_pos;
-    logic [TAGS-1:0][SLOT_W:0]    left_reach;
-    logic [TAGS-1:0][SLOT_W:0]    right_reach;
-    logic [TAGS-1:0][TAGS-1:0]    left_mask;
-    logic [TAGS-1:0][TAGS-1:0]    right_mask;
-    logic [TAGS-1:0][SLOT_W-1:0]  left_place;
-    logic [TAGS-1:0][SLOT_W-1:0]  left_first;
+    logic [NUM_W-1:0]            count;
+    logic                        any_free;
+    logic [WAY_W-1:0]            free_way;
+    policy_e                     policy;
+    logic [SLOT_W:0]             need;
+    logic [TAGS-1:0]             fit;
+    logic [TAGS-1:0][SLOT_W:0]   gap;
+    logic [TAGS-1:0][SLOT_W-1:0] gap_place;
+    logic [TAGS-1:0]             cand;
+    logic [TAGS-1:0][SLOT_W:0]   run_span;
+    logic [TAGS-1:0][SLOT_W-1:0] run_place;
+    logic [TAGS-1:0][NUM_W-1:0]  run_len;
+    logic [TAGS-1:0][RANK_W-1:0] run_min;
+    logic [TAGS-1:0][SUM_W-1:0]  run_sum;
+    logic [TAGS-1:0][TAGS-1:0]   run_mask;
+    logic [TAGS-1:0][NUM_W-1:0]  left_pos;
+    logic [TAGS-1:0][SLOT_W:0]   left_reach;
+    logic [TAGS-1:0][SLOT_W:0]   right_reach;
+    logic [TAGS-1:0][TAGS-1:0]   left_mask;
+    logic [TAGS-1:0][TAGS-1:0]   right_mask;
+    logic [TAGS-1:0][SLOT_W-1:0] left_place;
+    logic [TAGS-1:0][SLOT_W-1:0] left_first;
   } choice_t;
 
   // Count slots upward from one slot to another, wrapping at the row end
@@ -229,9 +229,9 @@ package plc_vsel_props_pkg;
     for (int k = 0; k < TAGS; k++) begin
       if (NUM_W'(k) < list.count) begin
         size = {1'b0, list.stop[k] - list.start[k]};
-        ok = ok && size != '0 && size <= (SLOT_W + 1)'(SB_LINES);
-        ok = ok && NUM_W'(list.rank[k]) < list.count;
-        ok = ok && !(list.any_free && list.way[k] == list.free_way);
+        ok   = ok && size != '0 && size <= (SLOT_W + 1)'(SB_LINES);
+        ok   = ok && NUM_W'(list.rank[k]) < list.count;
+        ok   = ok && !(list.any_free && list.way[k] == list.free_way);
         for (int j = 0; j < TAGS; j++) begin
           if (j != k && NUM_W'(j) < list.count) begin
             ok = ok && list.way[j] != list.way[k] && list.rank[j] != list.rank[k];
@@ -244,9 +244,9 @@ package plc_vsel_props_pkg;
 
   // Check every pair of residents is apart in slot order, and the second copy repeats the first
   function automatic logic sorted_order_ok(sorted_t list, int only = -1);
-    logic              ok;
-    logic [SLOT_W-1:0] size;
-    logic [TAGS-1:0][SLOT_W+1:0] reach;
+    logic                          ok;
+    logic [SLOT_W-1:0]             size;
+    logic [  TAGS-1:0][SLOT_W+1:0] reach;
 
     ok = 1'b1;
     for (int k = 0; k < TAGS; k++) begin
@@ -358,8 +358,8 @@ package plc_vsel_props_pkg;
     for (int k = 0; k < TAGS; k++) begin
       req.valid[k] = NUM_W'(k) < list.count;
       req.start[k] = list.start[k];
-      req.size[k] = {1'b0, list.stop[k] - list.start[k]};
-      req.rank[k] = list.rank[k];
+      req.size[k]  = {1'b0, list.stop[k] - list.start[k]};
+      req.rank[k]  = list.rank[k];
     end
     return req;
   endfunction
@@ -404,8 +404,11 @@ package plc_vsel_props_pkg;
     res = '0;
     res.place = place;
     res.evict = mask;
-    return placed_clear(sorted_request(list), sorted_result(list, res)) &&
-        sorted_evict_ok(list, res);
+    return placed_clear(
+        sorted_request(list), sorted_result(list, res)
+    ) && sorted_evict_ok(
+        list, res
+    );
   endfunction
 
   // Check the stage 2 fields that every policy passes on
@@ -446,8 +449,9 @@ package plc_vsel_props_pkg;
 
   // Check every expansion from the least recent resident that covers the block clears it
   function automatic logic choice_lru_ok(sorted_t list, choice_t choice, int only = -1);
-    logic ok;
+    logic              ok;
     logic [SLOT_W+1:0] span;
+    logic [  TAGS-1:0] mask;
 
     ok = 1'b1;
     for (int j = 1; j < TAGS; j++) begin
@@ -461,11 +465,12 @@ package plc_vsel_props_pkg;
       end
       for (int b = 0; (only < 0 || only == a) && a + b < TAGS; b++) begin
         span = (SLOT_W + 2)'(choice.left_reach[a]) + (SLOT_W + 2)'(choice.right_reach[b]);
+        mask = choice.left_mask[a] | choice.right_mask[b];
         if (NUM_W'(a + b + 1) < list.count && span >= (SLOT_W + 2)'(list.need)) begin
-          ok = ok && mask_clear(list, choice.left_place[a], choice.left_mask[a] | choice.right_mask[b]);
+          ok = ok && mask_clear(list, choice.left_place[a], mask);
         end
         if (NUM_W'(a + b + 1) == list.count) begin
-          ok = ok && mask_clear(list, choice.left_first[a], choice.left_mask[a] | choice.right_mask[b]);
+          ok = ok && mask_clear(list, choice.left_first[a], mask);
         end
       end
     end
@@ -501,7 +506,7 @@ package plc_vsel_props_pkg;
   function automatic logic result_pick_ok(choice_t choice, vsel_result_t res);
     logic              picked;
     logic [SLOT_W+1:0] span;
-    logic [TAGS-1:0]   mask;
+    logic [  TAGS-1:0] mask;
 
     picked = 1'b0;
     if (choice.count == '0) begin

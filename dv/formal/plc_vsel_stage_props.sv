@@ -7,17 +7,14 @@ module plc_vsel_stage_props
     // Stage logic under proof, with the signals that feed it cut free by the task script:
     // 0 positions, 1 stage 1 inputs, 2 result from the stage 1 registers (over the pipeline),
     // 3 stage 2 inputs, 4 result, 5 register transfer
-    parameter int STAGE         = 1,
+    parameter int STAGE  = 1,
     // Contract part to check (0 for all). Stage 1: 1 head, 2 entries, 3 order.
-    // Stage 3: 1 gaps, 2 runs, 3 expansion, 4 MAX_MIN.
-    parameter int PART          = 0,
+    // Stage 3: 1 gaps, 2 runs, 3 expansion, 4 MAX_MIN. Stage 4: 1 holes only.
+    parameter int PART   = 0,
     // List entry, stage 2 gap, run or expansion to check (-1 for all)
-    parameter int INDEX         = -1,
-    parameter bit CHECK_OVERLAP = 1'b1,
-    parameter bit CHECK_MAX_MIN = 1'b1,
-    parameter bit CHECK_LRU     = 1'b1,
+    parameter int INDEX  = -1,
     // Fixed policy for stages 2 and 4 (-1 for any)
-    parameter int POLICY        = -1
+    parameter int POLICY = -1
 ) (
     input logic      clk_i,
     input logic      rst_ni,
@@ -200,9 +197,7 @@ module plc_vsel_stage_props
     // Check LRU_EXPAND keeps the most recent resident
     always_comb begin
       a_latency : assert (!rst_ni || vsel_valid_o == listed_q[1]);
-      if (CHECK_LRU) begin
-        a_lru_kept : assert (!(listed_q[1] && lru_case) || ranks_kept(req, res, count_t'(1)));
-      end
+      a_lru_kept : assert (!(listed_q[1] && lru_case) || ranks_kept(req, res, count_t'(1)));
     end
   end
 
@@ -225,6 +220,8 @@ module plc_vsel_stage_props
   end
 
   if (STAGE == 4) begin : g_result
+    logic hole;
+
     // Take any stage 2 registers with legal counts
     always_comb begin
       assume (choice.count <= NUM_W'(TAGS) && choice.policy <= POLICY_MAX_MIN);
@@ -233,19 +230,33 @@ module plc_vsel_stage_props
       assume (choice.cand == TAGS'((1 << choice.count) - 1));
       for (int i = 0; i < TAGS; i++) begin
         if (NUM_W'(i) < choice.count) begin
-          assume (choice.run_mask[i] != '0 && choice.left_mask[i] != '0);
+          assume (choice.run_mask[i] != '0);
           assume (choice.run_len[i] != '0 && choice.run_len[i] <= choice.count);
         end
-      end
-      for (int j = 1; j < TAGS; j++) begin
-        if (NUM_W'(j) < choice.count) assume (choice.left_pos[j] + 1'b1 >= NUM_W'(j));
       end
       if (POLICY >= 0) assume (choice.policy == policy_e'(POLICY));
     end
 
-    // Check the result is a candidate the policy allows
+    // The expansion needs these parts of its contract, which is not proved, so they are
+    // taken only when the whole expansion result is checked.
+    if (POLICY == 0 && PART != 1) begin : g_expansion
+      always_comb begin
+        for (int i = 0; i < TAGS; i++) begin
+          if (NUM_W'(i) < choice.count) assume (choice.left_mask[i] != '0);
+        end
+        for (int j = 1; j < TAGS; j++) begin
+          if (NUM_W'(j) < choice.count) assume (choice.left_pos[j] + 1'b1 >= NUM_W'(j));
+        end
+      end
+    end
+
+    // Check the result is a candidate the policy allows, or only a hole with PART 1
+    assign hole = choice.count != '0 && choice.any_free && choice.fit != '0;
+
     always_comb begin
-      a_result_pick : assert (result_pick_ok(choice, dut.u_place.result));
+      if (PART != 1 || hole) begin
+        a_result_pick : assert (result_pick_ok(choice, dut.u_place.result));
+      end
     end
   end
 
