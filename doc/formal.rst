@@ -219,7 +219,9 @@ bound on what the problems need. The MAX_AVG pick problem holds the cross-multip
 scores of every pair of runs, which the solver must order to find a winner. Without these
 proofs, the expansion under LRU_EXPAND is proved only by ``overlap_lru`` (every tag valid,
 size 32), placement under MAX_AVG only by ``overlap_max_avg`` (every tag valid, size 32),
-and ``a_max_min_kept`` only by ``max_min`` (every tag valid, size 32). The whole-selector
+and ``a_max_min_kept`` only by ``max_min`` (every tag valid, size 32). A placement into a
+hole under MAX_AVG needs a free tag, so it is covered only by the simulation checker. The
+whole-selector
 problems that were run earlier and did not finish within their limit are: the
 unrestricted layout (600 s), free way numbering with any equal size (600 s), MAX_MIN with
 any equal size (400 s) or with size 16 or 8 (240 s), and non-overlap with any equal size
@@ -250,29 +252,30 @@ Results
 =======
 
 The times are the elapsed times that sby reports for each task, measured in one run of
-``time make formal FORMAL_JOBS=3`` on the shared 8-core machine, except ``transfer``, which
-was run again by hand at its present depth.
+``time make formal FORMAL_JOBS=3`` while unit tests and simulations of the deliberate test
+bugs below were running on the same 8-core machine. ``result_hole`` was added after that
+run and was measured by hand.
 
-===================  ======  ========  ===================  ======  ========
-Task                 Result  Time (s)  Task                 Result  Time (s)
-===================  ======  ========  ===================  ======  ========
-``positions``        PASS    77        ``result_lru``       PASS    19
-``list_head``        PASS    15        ``result_max_min``   PASS    21
-``list_entries``     PASS    175       ``pick_0`` to        PASS    5 to 11
-                                       ``pick_7``
-``list_order``       PASS    112       ``pipeline_lru``     PASS    45
-``choice_fit_0`` to  PASS    13 to 19  ``transfer``         PASS    32
-``choice_fit_7``
-``choice_run_0`` to  PASS    18 to 45  ``glue_overlap``     PASS    223
-``choice_run_7``
-``cover_hole``       PASS    39        ``glue_kept``        PASS    6
-``overlap_lru``      PASS    34        ``max_min``          PASS    43
-``overlap_max_avg``  PASS    66        ``lru``              PASS    43
-``overlap_max_min``  PASS    44        ``cover``            PASS    45
-===================  ======  ========  ===================  ======  ========
+=======================  ======  ========  ===================  ======  ========
+Task                     Result  Time (s)  Task                 Result  Time (s)
+=======================  ======  ========  ===================  ======  ========
+``positions``            PASS    183       ``result_hole``      PASS    35
+``list_head``            PASS    35        ``result_lru``       PASS    27
+``list_entries``         PASS    418       ``result_max_min``   PASS    31
+``list_order``           PASS    265       ``pipeline_lru``     PASS    68
+``choice_fit_0`` to _7   PASS    29 to 42  ``transfer``         PASS    41
+``choice_run_0`` to _7   PASS    28 to 92  ``glue_overlap``     PASS    243
+``pick_0`` to _7         PASS    8 to 20   ``glue_kept``        PASS    9
+``cover_hole``           PASS    49        ``max_min``          PASS    40
+``overlap_lru``          PASS    47        ``lru``              PASS    47
+``overlap_max_avg``      PASS    72        ``cover``            PASS    42
+``overlap_max_min``      PASS    47
+=======================  ======  ========  ===================  ======  ========
 
-``make formal`` reported 41 passed and 0 failed and took 8 min 42 s in all, measured with
-``time make formal FORMAL_JOBS=3``.
+That run of ``make formal`` reported 41 passed and 0 failed and took 14 min 9 s in all. An
+earlier run with the same tasks on a less loaded machine took 8 min 42 s. Note that
+``list_entries`` is the longest task and took 175 s on the less loaded machine, so it is
+the first that would reach the 600 s limit on a busier one.
 
 The ``cover_hole`` task reaches one trace for each of: an eviction, and a placement into a
 hole with no eviction and more than two valid residents. The ``cover`` task reaches one
@@ -287,7 +290,8 @@ and is bound into ``plc_victim_sel`` by the unit test ``dv/unit/victim_sel_props
 runs with ``make test-unit``. ``dv/formal/plc_vsel_stage_sva.sv`` states the stage
 contracts on the registers of ``plc_vsel_place`` and is bound there by the same test: the
 positions for each request, the list one cycle later, the stage 2 registers against the
-list one cycle after that, and the result against the list. Neither has any cut.
+list one cycle after that, the result against the stage 2 registers (the pick), and the
+result against the list. Neither has any cut.
 Requests have any number of valid residents, sizes from 1 to SB_LINES, packed, even or
 random holes, and any way numbering. The test sends 40,000 requests on seed 11 with random
 idle cycles and reports one check per request and property.
@@ -309,29 +313,30 @@ line of the ``[files]`` section at the copy. The simulation counts were taken wi
 
 Bugs 5 and 6 change ``plc_vsel_sort.sv`` and the others change ``plc_vsel_place.sv``. The
 proof column gives the task that was run against the bug and the time it took to fail.
+The simulation column counts failed checks of both checkers out of 253,430.
 
 ===  =============================================  ====================  ======================  ===========
 Bug  Change                                         Effect                Proof                   Simulation
 ===  =============================================  ====================  ======================  ===========
-1    ``span >= r1_need_q`` to                       candidate run one     ``choice_run_0`` fails  SIM1
+1    ``span >= r1_need_q`` to                       candidate run one     ``choice_run_0`` fails  4,170 failed
      ``span + 1'b1 >= r1_need_q``                   slot short            (12 s)
-2    ``return score_a > score_b`` to                lowest score wins     ``max_min`` fails at    SIM2
+2    ``return score_a > score_b`` to                lowest score wins     ``max_min`` fails at    12,538 failed
      ``return score_a < score_b``                                         step 5 (36 s)
-3    ``right_min[l] > left_min[j]`` to              expands toward the    ``pipeline_lru`` fails  SIM3
+3    ``right_min[l] > left_min[j]`` to              expands toward the    ``pipeline_lru`` fails  2,096 failed
      ``right_min[l] < left_min[j]``                 more recent side      at step 4 (34 s)
-4    ``gap[k] >= r1_need_q`` to                     hole one slot short   ``choice_fit_0`` fails  SIM4
+4    ``gap[k] >= r1_need_q`` to                     hole one slot short   ``choice_fit_0`` fails  1,507 failed
      ``gap[k] + 1'b1 >= r1_need_q``                                       (10 s)
-5    ``start_i[j] < start_i[i]`` to                 each resident counts  ``positions`` fails     SIM5
+5    ``start_i[j] < start_i[i]`` to                 each resident counts  ``positions`` fails     134,041 failed
      ``start_i[j] <= start_i[i]``                   itself                (10 s)
-6    ``start_i[i] + size_i[i][SLOT_W-1:0]`` to      end one slot early    ``list_entries`` fails  SIM6
+6    ``start_i[i] + size_i[i][SLOT_W-1:0]`` to      end one slot early    ``list_entries`` fails  82,133 failed
      ``start_i[i] + size_i[i][SLOT_W-1:0] - 1'b1``                        (14 s)
-7    ``count - 1'b1) lru_pos`` to                   expansion starts at   ``list_head`` fails     SIM7
+7    ``count - 1'b1) lru_pos`` to                   expansion starts at   ``list_head`` fails     37,794 failed
      ``count - 2'd2) lru_pos``                      the wrong resident    (11 s)
-8    ``result.place = r2_gap_place_q[k]`` to        hole placement one    ``result_hole`` fails   SIM8
+8    ``result.place = r2_gap_place_q[k]`` to        hole placement one    ``result_hole`` fails   6,042 failed
      ``result.place = r2_gap_place_q[k] + 1'b1``    slot late             (26 s)
-9    ``r2_need_q <= r1_need_q`` to                  stage 2 register      ``transfer`` fails at   SIM9
+9    ``r2_need_q <= r1_need_q`` to                  stage 2 register      ``transfer`` fails at   40,000 failed
      ``r2_need_q <= r1_need_q + 1'b1``              off by one            step 3 (34 s)
-10   ``result.way = WAY_W'(i)`` to                  new tag goes to a     ``result_max_min``      SIM10
+10   ``result.way = WAY_W'(i)`` to                  new tag goes to a     ``result_max_min``      88,610 failed
      ``result.way = WAY_W'(i + 1)``                 surviving way         fails (14 s)
 ===  =============================================  ====================  ======================  ===========
 
