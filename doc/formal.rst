@@ -152,8 +152,8 @@ the stage 1 registers cut as in step 4, and is joined to the request by ``glue_k
 The chain therefore proves ``a_latency`` for every policy, ``a_no_overlap``,
 ``a_evict_valid`` and ``a_way_free`` under MAX_MIN for any layout, the same three under
 LRU_EXPAND when the block goes into a hole without eviction, and ``a_lru_kept`` for any
-layout of equal-size residents. It has no cut on the request: any number of valid tags, free tags,
-holes anywhere, sizes 1 to SB_LINES and any way numbering.
+layout of equal-size residents. It has no cut on the request: any number of valid tags,
+free tags, holes anywhere, sizes 1 to SB_LINES and any way numbering.
 
 Every stage proof other than ``transfer`` and ``pipeline_lru`` checks logic without state,
 because everything it reads is a free input or a cut. Such a problem is a one-step bounded
