@@ -304,9 +304,11 @@ includes the expansion and MAX_MIN contracts that are not proved.
 Deliberate test bugs
 ====================
 
-Each proof was shown to fail on a copy of the selector with one line changed. Bug 4
-could not be reached under the whole-selector cuts, and is now found by ``choice_fit_0``. These bugs
-are deliberate test bugs. They exist only in that copy and never in the repository. To
+Each proof in the table below was shown to fail on a copy of the selector with one line
+changed. ``list_order``, ``result_lru``, the gap and run tasks other than index 0, and the
+lemmas without selector logic (``pick_<k>``, ``glue_overlap`` and ``glue_kept``) were not
+run against a bug. Bug 4 could not be reached under the whole-selector cuts and is now
+found by ``choice_fit_0``. These bugs are deliberate test bugs. They exist only in that copy and never in the repository. To
 repeat one, you copy ``rtl/victim_sel``, change the line and point the ``rtl/victim_sel``
 line of the ``[files]`` section at the copy. The simulation counts were taken with
 ``+verilator+error+limit+1000000``, so that the module's own assertions do not end the run.
