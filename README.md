@@ -75,7 +75,7 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make elab` | Yosys reads the simulation and synthesis views of the whole design and checks for latches, loops and bad drivers |
 | `make test` | Reference model self-test, unit testbenches and the top-level regression |
 | `make regs` | Regenerates the register header, the constant package and the register table from `sw/plc_regs.csv` |
-| `make formal` | Five SymbiYosys proofs and one cover task of the victim selector |
+| `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
 | `make mutants` | The mutant table (31 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
@@ -120,7 +120,7 @@ and a far latency of 150 cycles.
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.172 (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 47.8 with `NEAR_BATCH` 8, 48.6 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
-| Victim selector proofs | Every task passes | 5 proofs and the cover task pass | `make formal` |
+| Victim selector proofs | Every task passes | 42 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,052,833 states (pipeline) | `make model` |
 | Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 710,695 cells, 248,937 µm² | `make synth` |
@@ -150,5 +150,9 @@ and a far latency of 150 cycles.
   outside it, and it checks only that some requests are accepted.
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
+- Three proofs still need cut layouts (full rows of equal residents): placement by
+  expansion under LRU_EXPAND, placement under MAX_AVG and the MAX_MIN protection bound.
+  Their stage contracts did not close within the time limit and are checked only in
+  simulation, with the uncut request space (Victim Selector Proofs, section Cuts).
 - The `coverage` and `pnr` targets are not built, so the cover points of the test plan
   are not measured and no layout has been run.
