@@ -150,9 +150,10 @@ and a far latency of 150 cycles.
   outside it, and it checks only that some requests are accepted.
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
-- Three proofs still need cut layouts (full rows of equal residents): placement by
-  expansion under LRU_EXPAND, placement under MAX_AVG and the MAX_MIN protection bound.
-  Their stage contracts did not close within the time limit and are checked only in
-  simulation, with the uncut request space (Victim Selector Proofs, section Cuts).
+- Three properties are still proved only on the cut layouts of the whole-selector tasks:
+  non-overlap of a placement by expansion under LRU_EXPAND, non-overlap under MAX_AVG and
+  the MAX_MIN protection bound. Their stage contracts did not close within the time limit
+  and are checked without cuts only in simulation (Victim Selector Proofs, section
+  Remaining cuts).
 - The `coverage` and `pnr` targets are not built, so the cover points of the test plan
   are not measured and no layout has been run.
