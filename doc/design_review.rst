@@ -6,12 +6,12 @@ The plan of the slice was reviewed before design work by reviewers who had only 
 requirements and the plan, and the revised plan was reviewed a second time in the same
 way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows D1
 to D5 come from the review of the two-step super-block miss decision, which is planned but
-not built yet. Rows M1 to M4 are faults in the implementation that the Murphi models and the tests found after
-both reviews. Each row gives the failing case, its severity, the fix in
-the design or the reason for none, and the test or run that covers it with its outcome.
-Tests are named by their testbench names, and the Murphi models run with ``make model``.
-A failing test that is marked listed is a known issue in ``known_failures.txt``. Later
-work that changes the architecture is reviewed the same way and adds rows here.
+not built yet. Rows M1 to M4 are faults in the implementation that the Murphi models and
+the tests found after both reviews. Each row gives the failing case, its severity, the fix
+in the design or the reason for none, and the test or run that covers it with its outcome.
+Tests are named by their testbench names, and the Murphi models run with ``make model``. A
+failing test that is marked listed is a known issue in ``known_failures.txt``. Later work
+that changes the architecture is reviewed the same way and adds rows here.
 
 .. list-table::
    :header-rows: 1
