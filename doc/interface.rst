@@ -494,10 +494,13 @@ cycle:
 * legal and illegal writes,
 * configuration markers, which are APB writes to ``POLICY``, ``THRESH``,
   ``DEFAULT_FP_LO``, ``DEFAULT_FP_HI`` and ``DBG_CTRL``,
-* maintenance steps, inserted by the walker.
+* maintenance steps, inserted by the walker,
+* repair steps after far read errors, inserted by the miss engine.
 
 A write enters when both its AW and its first W beat are valid, and AWREADY and WREADY are
-asserted together for it. AR and AW alternate when both are waiting. A marker enters in
+asserted together for it. AR and AW alternate when both are waiting. A repair step enters
+ahead of every other waiting entry, and markers and maintenance steps take turns with
+upstream requests when both are waiting. A marker enters in
 the cycle its APB access completes, because PREADY is held low until the marker has
 entered. A marker applies to every request accepted after it and to none before. An APB
 write answered with PSLVERR is not a marker.

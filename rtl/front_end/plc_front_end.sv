@@ -166,18 +166,24 @@ module plc_front_end
   logic                 read_waiting;
   logic                 write_waiting;
   logic                 prefer_read_q;
+  logic                 upstream_turn_q;
+  logic                 upstream_first;
   logic                 take_repair;
   logic                 take_csr;
   logic                 take_read;
   logic                 take_write;
 
-  // Repair steps go first, because a failed MSHR may be waiting for one to free its record
-  assign upstream_slot = open_q && slot_free && !csr_req_valid_i && !repair_valid_i;
+  // Repair steps go first, because a failed MSHR may be waiting for one to free its record.
+  // CSR entries and upstream requests take turns, so that a maintenance walk, which offers a
+  // step every cycle, does not shut the upstream ports for its whole length.
   assign read_waiting = s_axi_arvalid_i && rbuf_available;
   assign write_waiting = s_axi_awvalid_i && s_axi_wvalid_i && !drain_q && wdb_available;
+  assign upstream_first = upstream_turn_q && open_q && (read_waiting || write_waiting);
+  assign upstream_slot = open_q && slot_free && !repair_valid_i &&
+                         (!csr_req_valid_i || upstream_first);
 
   assign repair_ready_o = slot_free;
-  assign csr_req_ready_o = slot_free && !repair_valid_i;
+  assign csr_req_ready_o = slot_free && !repair_valid_i && !upstream_first;
   assign s_axi_arready_o = upstream_slot && rbuf_available && (!write_waiting || prefer_read_q);
   assign s_axi_awready_o = upstream_slot && write_waiting && (!read_waiting || !prefer_read_q);
   assign s_axi_wready_o = drain_q || s_axi_awready_o;
@@ -191,6 +197,12 @@ module plc_front_end
     if (!rst_ni) prefer_read_q <= 1'b1;
     else if (take_read) prefer_read_q <= 1'b0;
     else if (take_write) prefer_read_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) upstream_turn_q <= 1'b0;
+    else if (take_csr) upstream_turn_q <= 1'b1;
+    else if (take_read || take_write) upstream_turn_q <= 1'b0;
   end
 
   // Classify and build the entry
