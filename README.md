@@ -145,9 +145,10 @@ and a far latency of 150 cycles.
 - When another decision evicts a super-block before its repair step, that eviction writes
   back a failed line that a partial write made dirty, so far memory can take undefined
   data for that line (Design Review, row R6).
-- A maintenance walk over all sets admits very little traffic. `flush_traffic` saw about
-  0.001 accepted requests per cycle during a walk of 2,048 sets against about 0.01
-  outside it, and it checks only that some requests are accepted.
+- `flush_traffic` checks only that some requests are accepted during a maintenance walk,
+  because the specification gives no rate. Steps and upstream requests take turns, and a
+  walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
+  admitted about 2,050 requests.
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
 - Three properties are still proved only on the cut layouts of the whole-selector tasks:
