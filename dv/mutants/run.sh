@@ -9,11 +9,14 @@ waivers=${WAIVERS:-dv/mutants/waivers.tsv}
 jobs=${JOBS:-2}
 wall=${MUTANT_TIMEOUT:-600}
 
-# Find the row's line: at its number, or the nearest line with that text
+# Find the row's line: at its number, or the nearest line with that text. Indentation is
+# ignored, because reformatting a port list realigns the lines around it.
 locate() {
   local file=$1 number=$2 text=$3 hits
   # Take the occurrence nearest the drawn number, unless two are equally near
-  hits=$(TEXT=$text NUMBER=$number awk '$0 == ENVIRON["TEXT"] {
+  hits=$(TEXT=$text NUMBER=$number awk '
+    function trim(s) { gsub(/^[ \t]+|[ \t]+$/, "", s); return s }
+    trim($0) == trim(ENVIRON["TEXT"]) {
       d = NR - ENVIRON["NUMBER"]; if (d < 0) d = -d; print d, NR }' "$file" 2> /dev/null |
     sort -n | head -n 2)
   [ -n "$hits" ] || return 1
