@@ -127,7 +127,8 @@ and a far latency of 150 cycles.
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 20 fakeram7_128x64, 52 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -4,225.7 ps (missed), 7,851 failing endpoints, all in the response scheduler | `make synth` |
 | Worst paths, whole slice | None stated | `plc_resp_order` (read order) `pending_q` to `next_q`, -4,225.7 ps. The same start to the response buffer read enable, -3,830.2 ps, and to `plc_resp_sched` `inflight_resp_q`, -3,610.8 ps | `make synth` |
-| Victim selector alone | Not negative at 333 MHz | 50,632 cells, worst slack +1,033.7 ps | `syn/synth.sh` on that unit alone (`DESIGN_NAME` and `PLC_FILE_LIST` set to it) |
+| Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 50,632 cells, worst slack +1,033.7 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
+| Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 271,471 cells, worst slack -319.3 ps (missed), 104 failing endpoints | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
 ## Known issues
 
@@ -149,6 +150,11 @@ and a far latency of 150 cycles.
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
   admitted about 2,050 requests.
+- At `TAGS` 16 the victim selector misses 333 MHz by 319.3 ps before placement. The
+  failing paths run from the first to the second stage of run scoring in `plc_vsel_place`
+  (the minimum rank of each candidate run and the LRU_EXPAND positions, 86 logic levels).
+  Splitting that stage changes the selector's latency and the stage contracts of the
+  proofs, and has not been done.
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
 - Three properties are still proved only on the cut layouts of the whole-selector tasks:
