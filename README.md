@@ -127,7 +127,7 @@ and a far latency of 150 cycles.
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 20 fakeram7_128x64, 52 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -4,225.7 ps (missed), 7,851 failing endpoints, all in the response scheduler | `make synth` |
 | Worst paths, whole slice | None stated | `plc_resp_order` (read order) `pending_q` to `next_q`, -4,225.7 ps. The same start to the response buffer read enable, -3,830.2 ps, and to `plc_resp_sched` `inflight_resp_q`, -3,610.8 ps | `make synth` |
-| Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 50,632 cells, worst slack +1,033.7 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
+| Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 61,931 cells, worst slack +1,346.0 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 271,471 cells, worst slack -319.3 ps (missed), 104 failing endpoints | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
 ## Known issues
