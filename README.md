@@ -123,10 +123,10 @@ and a far latency of 150 cycles.
 | Victim selector proofs | Every task passes | 42 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,052,833 states (pipeline) | `make model` |
 | Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
-| Cell count, whole slice | None stated | 710,695 cells, 248,937 µm² | `make synth` |
-| Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 20 fakeram7_128x64, 52 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | -4,225.7 ps (missed), 7,851 failing endpoints, all in the response scheduler | `make synth` |
-| Worst paths, whole slice | None stated | `plc_resp_order` (read order) `pending_q` to `next_q`, -4,225.7 ps. The same start to the response buffer read enable, -3,830.2 ps, and to `plc_resp_sched` `inflight_resp_q`, -3,610.8 ps | `make synth` |
+| Cell count, whole slice | None stated | 933,260 cells, 276,130 µm² | `make synth` |
+| Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | -183.1 ps (missed), 5,488 failing endpoints, all in the response scheduler | `make synth` |
+| Worst paths, whole slice | None stated | `plc_front_end` `rbuf_free_q` (the response buffer free list) to the read `plc_resp_order` `head_q`, -183.1 ps, 138 logic levels, and to `plc_resp_sched` `rd_error_q`, -114.3 ps | `make synth` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 61,931 cells, worst slack +1,346.0 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 271,471 cells, worst slack -319.3 ps (missed), 104 failing endpoints | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
@@ -150,6 +150,12 @@ and a far latency of 150 cycles.
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
   admitted about 2,050 requests.
+- The slice misses 333 MHz in `make synth` with a worst setup slack of -183.1 ps at the
+  slow corner, before placement. Every failing endpoint lies in the response scheduler, on
+  paths that start at the response buffer free list of the front end, pick the entry for
+  an accepted read and write it into the per-ID read order in the same cycle. The first
+  synthesis gave -4,225.7 ps, from a priority loop in the read order's round-robin pick,
+  which is now a binary tree. The free-list pick is the next to restructure or register.
 - At `TAGS` 16 the victim selector misses 333 MHz by 319.3 ps before placement. The
   failing paths run from the first to the second stage of run scoring in `plc_vsel_place`
   (the minimum rank of each candidate run and the LRU_EXPAND positions, 86 logic levels).
