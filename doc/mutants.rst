@@ -18,12 +18,13 @@ Run every row, or one row by its id::
    make mutants
    bash dv/mutants/run.sh m07
 
-For each row the script copies ``rtl/`` to ``build/mutants/<id>/``, finds the old text
-at the given line (or, when edits above it have moved it, at the nearest line with that
-text, unless two are equally near), and writes the new text into the copy. Indentation is
-ignored in the match, because a reformatted port list realigns the lines around it. It then rewrites
-the test's file lists to point at the copy, builds the test with Verilator and runs it.
-The build is rejected if it read any file from ``rtl/`` or did not read the mutated file.
+For each row the script copies ``rtl/`` to ``build/mutants/<id>/``, finds the old text at
+the given line (or, when edits above it have moved it, at the nearest line with that text,
+unless two are equally near), and writes the new text into the copy. Indentation is
+ignored in the match, because a reformatted port list realigns the lines around it. It
+then rewrites the test's file lists to point at the copy, builds the test with Verilator
+and runs it. The build is rejected if it read any file from ``rtl/`` or did not read the
+mutated file.
 Before the mutants, every test that a selected row needs is built and run once without a
 fault. A test that does not pass then leaves its rows unrun, and its cycle count sets the
 watchdog.
