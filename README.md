@@ -118,7 +118,7 @@ and a far latency of 150 cycles.
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.942 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.177 (missed) | `make test` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.172 (missed) | `make test` (`miss_stream_dirty`) |
-| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 47.8 with `NEAR_BATCH` 8, 48.6 with 1 | `make test` (`batching`) |
+| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 47.7 with `NEAR_BATCH` 8, 49.0 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 42 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,052,833 states (pipeline) | `make model` |
@@ -140,7 +140,7 @@ and a far latency of 150 cycles.
 - Reads attached to a pending line are not answered from the far read buffer. Every held
   read is served through the near port after the whole fill, so the 32-entry hold queue
   and the 32-entry write-data buffer fill on the streams above.
-- Per-row batching lowers the row switches only from 48.6 to 47.8 per 100 near operations
+- Per-row batching lowers the row switches only from 49.0 to 47.7 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
 - When another decision evicts a super-block before its repair step, that eviction writes
