@@ -105,24 +105,6 @@ module plc_front_end
     return req;
   endfunction
 
-  function automatic logic [RBUF_IDX_W-1:0] lowest_rbuf(input logic [RBUF_ENTRIES-1:0] vec);
-    logic [RBUF_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = RBUF_ENTRIES - 1; i >= 0; i--) begin
-      if (vec[i]) idx = RBUF_IDX_W'(i);
-    end
-    return idx;
-  endfunction
-
-  function automatic logic [WDB_IDX_W-1:0] lowest_wdb(input logic [WDB_ENTRIES-1:0] vec);
-    logic [WDB_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = WDB_ENTRIES - 1; i >= 0; i--) begin
-      if (vec[i]) idx = WDB_IDX_W'(i);
-    end
-    return idx;
-  endfunction
-
   // Buffer free lists
   logic [RBUF_ENTRIES-1:0] rbuf_free_q;
   logic [RBUF_ENTRIES-1:0] rbuf_free_d;
@@ -133,10 +115,29 @@ module plc_front_end
   logic [  RBUF_IDX_W-1:0] rbuf_next;
   logic [   WDB_IDX_W-1:0] wdb_next;
 
-  assign rbuf_available = |rbuf_free_q;
-  assign wdb_available = |wdb_free_q;
-  assign rbuf_next = lowest_rbuf(rbuf_free_q);
-  assign wdb_next = lowest_wdb(wdb_free_q);
+  // Pick the next free entries a cycle ahead
+  // The picks are registered from the next free lists, so an accepted request's buffer
+  // index leaves a flop instead of a 256-entry search.
+  logic                    rbuf_found;
+  logic [  RBUF_IDX_W-1:0] rbuf_first;
+  logic                    wdb_found;
+  logic [   WDB_IDX_W-1:0] wdb_first;
+
+  plc_find_first #(
+      .ENTRIES(RBUF_ENTRIES)
+  ) u_rbuf_first (
+      .vec_i  (rbuf_free_d),
+      .found_o(rbuf_found),
+      .index_o(rbuf_first)
+  );
+
+  plc_find_first #(
+      .ENTRIES(WDB_ENTRIES)
+  ) u_wdb_first (
+      .vec_i  (wdb_free_d),
+      .found_o(wdb_found),
+      .index_o(wdb_first)
+  );
 
   // Output register and skid entry
   logic      out_valid_q;
@@ -320,11 +321,19 @@ module plc_front_end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rbuf_free_q <= '1;
-      wdb_free_q  <= '1;
+      rbuf_free_q    <= '1;
+      wdb_free_q     <= '1;
+      rbuf_available <= 1'b1;
+      wdb_available  <= 1'b1;
+      rbuf_next      <= '0;
+      wdb_next       <= '0;
     end else begin
-      rbuf_free_q <= rbuf_free_d;
-      wdb_free_q  <= wdb_free_d;
+      rbuf_free_q    <= rbuf_free_d;
+      wdb_free_q     <= wdb_free_d;
+      rbuf_available <= rbuf_found;
+      wdb_available  <= wdb_found;
+      rbuf_next      <= rbuf_first;
+      wdb_next       <= wdb_first;
     end
   end
 
@@ -354,6 +363,8 @@ module plc_front_end
   `PLC_ASSERT(a_write_together, take_write |-> s_axi_wvalid_i && s_axi_wready_o)
   `PLC_ASSERT(a_closed_until_init, !open_q |-> !s_axi_arready_o && !s_axi_awready_o && !drain_q)
   `PLC_ASSERT(a_legal_write_last, take_write && write_legal |-> s_axi_wlast_i)
+  `PLC_ASSERT(a_rbuf_next_free, rbuf_available |-> rbuf_free_q[rbuf_next])
+  `PLC_ASSERT(a_wdb_next_free, wdb_available |-> wdb_free_q[wdb_next])
   `PLC_ASSERT(a_rbuf_free_owned, rd_free_valid_i |-> !rbuf_free_q[rd_free_idx_i])
   `PLC_ASSERT(a_wdb_free_owned, wr_free_valid_i |-> !wdb_free_q[wr_free_idx_i])
   `PLC_ASSERT(a_wdb_read_owned, wdb_rd_en_i |-> !wdb_free_q[wdb_rd_idx_i])

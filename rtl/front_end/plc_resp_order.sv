@@ -109,27 +109,13 @@ module plc_resp_order
   end
 
   // Round-robin pick among ready heads
-  // The searches are binary trees of index multiplexers, because a priority loop over the
-  // 256 response buffer entries maps to a gate chain far longer than one cycle.
-  function automatic logic [IDX_W:0] find_first(input logic [ENTRIES-1:0] candidates);
-    logic [ENTRIES-1:0] found;
-    logic [ENTRIES-1:0][IDX_W-1:0] index;
-    found = candidates;
-    for (int i = 0; i < ENTRIES; i++) index[i] = IDX_W'(i);
-    for (int level = 0; level < IDX_W; level++) begin
-      for (int i = 0; i < (ENTRIES >> (level + 1)); i++) begin
-        index[i] = found[2*i] ? index[2*i] : index[2*i+1];
-        found[i] = found[2*i] || found[2*i+1];
-      end
-    end
-    return {found[0], index[0]};
-  endfunction
-
   logic [ENTRIES-1:0] eligible;
   logic [ENTRIES-1:0] upper_mask;
   logic [  IDX_W-1:0] pointer_q;
-  logic [    IDX_W:0] first_all;
-  logic [    IDX_W:0] first_upper;
+  logic               all_found;
+  logic [  IDX_W-1:0] all_idx;
+  logic               upper_found;
+  logic [  IDX_W-1:0] upper_idx;
 
   assign eligible = pending_q & ready_q & head_q;
 
@@ -137,10 +123,24 @@ module plc_resp_order
     for (int i = 0; i < ENTRIES; i++) upper_mask[i] = IDX_W'(i) >= pointer_q;
   end
 
-  assign first_all    = find_first(eligible);
-  assign first_upper  = find_first(eligible & upper_mask);
-  assign pick_valid_o = first_all[IDX_W];
-  assign pick_idx_o   = first_upper[IDX_W] ? first_upper[IDX_W-1:0] : first_all[IDX_W-1:0];
+  plc_find_first #(
+      .ENTRIES(ENTRIES)
+  ) u_first_all (
+      .vec_i  (eligible),
+      .found_o(all_found),
+      .index_o(all_idx)
+  );
+
+  plc_find_first #(
+      .ENTRIES(ENTRIES)
+  ) u_first_upper (
+      .vec_i  (eligible & upper_mask),
+      .found_o(upper_found),
+      .index_o(upper_idx)
+  );
+
+  assign pick_valid_o = all_found;
+  assign pick_idx_o   = upper_found ? upper_idx : all_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) pointer_q <= '0;
