@@ -13,6 +13,13 @@ module plc_hold_queue
     input  logic       [ MSHRS-1:0] op_ready_i,
     output logic                    insert_o,
     output logic       [MSHR_W-1:0] insert_mshr_o,
+    output cam_query_t              insert_query_o,
+    input  logic                    insert_nb_i,
+    input  logic                    in_place_i,
+    input  logic                    place_valid_i,
+    input  logic       [MSHR_W-1:0] place_mshr_i,
+    input  logic                    place_nb_i,
+    input  logic       [LINE_W-1:0] place_line_i,
     output logic                    release_o,
     output logic       [MSHR_W-1:0] release_mshr_o,
     output cam_query_t              check_o,
@@ -32,6 +39,8 @@ module plc_hold_queue
   cam_query_t [HOLD_ENTRIES-1:0] line_q;
   logic [HOLD_ENTRIES-1:0] failed_q;
   logic [HOLD_ENTRIES-1:0] full_q;
+  logic [HOLD_ENTRIES-1:0] nb_q;
+  logic [HOLD_ENTRIES-1:0] placed_q;
 
   // Insert into the lowest free entry
   logic [HOLD_IDX_W-1:0] free_idx;
@@ -46,6 +55,7 @@ module plc_hold_queue
   assign hold_ready_o = !(&valid_q);
   assign insert_o = hold_valid_i && hold_ready_o;
   assign insert_mshr_o = hold_req_i.mshr;
+  assign insert_query_o = '{sb: hold_req_i.sb, line: hold_req_i.line};
 
   always_ff @(posedge clk_i) begin
     if (insert_o) begin
@@ -54,10 +64,30 @@ module plc_hold_queue
       line_q[free_idx]   <= '{sb: hold_req_i.sb, line: hold_req_i.line};
       failed_q[free_idx] <= hold_req_i.failed;
       full_q[free_idx]   <= hold_req_i.full;
+      nb_q[free_idx]     <= insert_nb_i;
     end
   end
 
-  // Release the oldest entry whose MSHR has its data in place
+  // Mark entries whose line their operation has put in place
+  logic [HOLD_ENTRIES-1:0] place_match;
+
+  always_comb begin
+    for (int i = 0; i < HOLD_ENTRIES; i++) begin
+      place_match[i] = place_valid_i && valid_q[i] && mshr_q[i] == place_mshr_i &&
+          nb_q[i] == place_nb_i && line_q[i].line == place_line_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_q <= '0;
+    end else begin
+      placed_q <= placed_q | place_match;
+      if (insert_o) placed_q[free_idx] <= in_place_i;
+    end
+  end
+
+  // Release the oldest entry whose line is in place or whose MSHR has handed everything
   logic [HOLD_ENTRIES-1:0] eligible;
   logic [HOLD_ENTRIES-1:0] pick;
   logic [HOLD_IDX_W-1:0] pick_idx;
@@ -72,7 +102,7 @@ module plc_hold_queue
 
   always_comb begin
     for (int i = 0; i < HOLD_ENTRIES; i++) begin
-      eligible[i] = valid_q[i] && op_ready_i[mshr_q[i]];
+      eligible[i] = valid_q[i] && (placed_q[i] || op_ready_i[mshr_q[i]]);
     end
     for (int i = 0; i < HOLD_ENTRIES; i++) begin
       pick[i] = eligible[i] && ((eligible & older_q[i]) == '0);

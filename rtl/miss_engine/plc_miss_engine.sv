@@ -16,6 +16,13 @@ module plc_miss_engine
     output cam_result_t                  cam_result_o,
     input  logic                         hold_insert_i,
     input  logic        [    MSHR_W-1:0] hold_insert_mshr_i,
+    input  cam_query_t                   hold_insert_query_i,
+    output logic                         hold_insert_nb_o,
+    output logic                         hold_in_place_o,
+    output logic                         place_valid_o,
+    output logic        [    MSHR_W-1:0] place_mshr_o,
+    output logic                         place_nb_o,
+    output logic        [    LINE_W-1:0] place_line_o,
     input  logic                         hold_release_i,
     input  logic        [    MSHR_W-1:0] hold_release_mshr_i,
     input  cam_query_t                   hold_check_i,
@@ -227,6 +234,8 @@ module plc_miss_engine
   logic [MSHR_W-1:0] cand_mshr;
   logic [FRB_IDX_W-1:0] cand_frb;
   logic [SLOT_W-1:0] cand_slot;
+  logic [LINE_W-1:0] cand_line;
+  logic cand_error;
   logic cand_take;
 
   plc_mshr_fill u_fill (
@@ -241,12 +250,16 @@ module plc_miss_engine
       .cand_valid_o    (cand_valid),
       .cand_mshr_o     (cand_mshr),
       .cand_frb_o      (cand_frb),
-      .cand_slot_o     (cand_slot)
+      .cand_slot_o     (cand_slot),
+      .cand_line_o     (cand_line),
+      .cand_error_o    (cand_error)
   );
 
   // Hand near operations
   logic [MSHRS-1:0] go;
   logic [MSHRS-1:0] near_idle;
+  line_vec_t [MSHRS-1:0] placed_own;
+  line_vec_t [MSHRS-1:0] placed_nb;
 
   assign go = chain_mshr_go_i & busy_q;
 
@@ -267,6 +280,8 @@ module plc_miss_engine
       .cand_mshr_i  (cand_mshr),
       .cand_frb_i   (cand_frb),
       .cand_slot_i  (cand_slot),
+      .cand_line_i  (cand_line),
+      .cand_error_i (cand_error),
       .cand_take_o  (cand_take),
       .fill_ok_o    (fill_ok),
       .idle_o       (near_idle),
@@ -276,7 +291,13 @@ module plc_miss_engine
       .move_rd_idx_i(move_rd_idx_i),
       .near_valid_o (near_valid_o),
       .near_req_o   (near_req_o),
-      .near_ready_i (near_ready_i)
+      .near_ready_i (near_ready_i),
+      .placed_own_o (placed_own),
+      .placed_nb_o  (placed_nb),
+      .place_valid_o(place_valid_o),
+      .place_mshr_o (place_mshr_o),
+      .place_nb_o   (place_nb_o),
+      .place_line_o (place_line_o)
   );
 
   // Store moved lines
@@ -307,6 +328,20 @@ module plc_miss_engine
       end
     end
   end
+
+  // Look up whether the line of an inserted request is already in place. A request inserted
+  // with the allocation of its MSHR must not see the vectors and operation of the previous
+  // occupant, so it starts as an own line with nothing placed.
+  logic insert_fresh;
+  logic [SB_ADDR_W-1:0] insert_nb_sb;
+
+  assign insert_fresh = alloc && alloc_idx == hold_insert_mshr_i;
+  assign insert_nb_sb = {op_q[hold_insert_mshr_i].nb_tag, op_q[hold_insert_mshr_i].set};
+  assign hold_insert_nb_o = !insert_fresh && op_q[hold_insert_mshr_i].kind == OP_RELOCATE &&
+      insert_nb_sb == hold_insert_query_i.sb;
+  assign hold_in_place_o = !insert_fresh && (hold_insert_nb_o ?
+      placed_nb[hold_insert_mshr_i][hold_insert_query_i.line] :
+      placed_own[hold_insert_mshr_i][hold_insert_query_i.line]);
 
   // Finish idle MSHRs. A lookup hit that has not reached the hold queue yet does not hold
   // the MSHR back: the tag pipeline sends such a request as a hit once the MSHR is gone,

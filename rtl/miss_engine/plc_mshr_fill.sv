@@ -16,7 +16,9 @@ module plc_mshr_fill
     output logic                        cand_valid_o,
     output logic        [   MSHR_W-1:0] cand_mshr_o,
     output logic        [FRB_IDX_W-1:0] cand_frb_o,
-    output logic        [   SLOT_W-1:0] cand_slot_o
+    output logic        [   SLOT_W-1:0] cand_slot_o,
+    output logic        [   LINE_W-1:0] cand_line_o,
+    output logic                        cand_error_o
 );
 
   localparam int unsigned CHUNKS = SB_LINES / 8;
@@ -27,9 +29,7 @@ module plc_mshr_fill
   // Register the returning fill
   // A failed far read still fills its slot, because error repair is not done here
   logic f1_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
   far_fill_t f1_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,6 +63,8 @@ module plc_mshr_fill
   logic [MSHR_W-1:0] f2_mshr_q;
   logic [FRB_IDX_W-1:0] f2_frb_q;
   logic [SLOT_W-1:0] f2_start_q;
+  logic [LINE_W-1:0] f2_line_q;
+  logic f2_error_q;
   chunk_count_t f2_chunks_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -78,6 +80,8 @@ module plc_mshr_fill
       f2_mshr_q <= f1_q.mshr;
       f2_frb_q <= f1_q.frb;
       f2_start_q <= op_i[f1_q.mshr].start;
+      f2_line_q <= f1_q.line;
+      f2_error_q <= f1_q.error;
       f2_chunks_q <= below_chunks;
     end
   end
@@ -97,11 +101,15 @@ module plc_mshr_fill
   logic [FRB_ENTRIES-1:0] park_ok_q;
   logic [FRB_ENTRIES-1:0][MSHR_W-1:0] park_mshr_q;
   logic [FRB_ENTRIES-1:0][SLOT_W-1:0] park_slot_q;
+  logic [FRB_ENTRIES-1:0][LINE_W-1:0] park_line_q;
+  logic [FRB_ENTRIES-1:0] park_error_q;
 
   always_ff @(posedge clk_i) begin
     if (f2_valid_q) begin
-      park_mshr_q[f2_frb_q] <= f2_mshr_q;
-      park_slot_q[f2_frb_q] <= fill_slot;
+      park_mshr_q[f2_frb_q]  <= f2_mshr_q;
+      park_slot_q[f2_frb_q]  <= fill_slot;
+      park_line_q[f2_frb_q]  <= f2_line_q;
+      park_error_q[f2_frb_q] <= f2_error_q;
     end
   end
 
@@ -165,9 +173,11 @@ module plc_mshr_fill
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      cand_mshr_o <= park_mshr_q[pick];
-      cand_frb_o  <= pick;
-      cand_slot_o <= park_slot_q[pick];
+      cand_mshr_o  <= park_mshr_q[pick];
+      cand_frb_o   <= pick;
+      cand_slot_o  <= park_slot_q[pick];
+      cand_line_o  <= park_line_q[pick];
+      cand_error_o <= park_error_q[pick];
     end
   end
 

@@ -21,6 +21,8 @@ module plc_mshr_near
     input  logic        [    MSHR_W-1:0] cand_mshr_i,
     input  logic        [ FRB_IDX_W-1:0] cand_frb_i,
     input  logic        [    SLOT_W-1:0] cand_slot_i,
+    input  logic        [    LINE_W-1:0] cand_line_i,
+    input  logic                         cand_error_i,
     output logic                         cand_take_o,
     output logic        [     MSHRS-1:0] fill_ok_o,
     output logic        [     MSHRS-1:0] idle_o,
@@ -30,7 +32,13 @@ module plc_mshr_near
     input  logic        [MOVE_IDX_W-1:0] move_rd_idx_i,
     output logic                         near_valid_o,
     output near_req_t                    near_req_o,
-    input  logic                         near_ready_i
+    input  logic                         near_ready_i,
+    output line_vec_t   [     MSHRS-1:0] placed_own_o,
+    output line_vec_t   [     MSHRS-1:0] placed_nb_o,
+    output logic                         place_valid_o,
+    output logic        [    MSHR_W-1:0] place_mshr_o,
+    output logic                         place_nb_o,
+    output logic        [    LINE_W-1:0] place_line_o
 );
 
   typedef enum logic [1:0] {
@@ -48,15 +56,43 @@ module plc_mshr_near
   logic [MSHRS-1:0][SLOT_W-1:0] src_q;
   logic [MSHRS-1:0][SLOT_W-1:0] dst_q;
   logic [MSHRS-1:0][SLOT_W-1:0] top_q;
+  logic [MSHRS-1:0][COUNT_W-1:0] reloc_from_q;
+  logic [MSHRS-1:0][COUNT_W-1:0] shift_below_q;
 
   // Track move-buffer entries
   move_state_e [MOVE_ENTRIES-1:0] move_state_q;
   logic [MOVE_ENTRIES-1:0][MSHR_W-1:0] move_owner_q;
   logic [MOVE_ENTRIES-1:0][SLOT_W-1:0] move_dst_q;
+  logic [MOVE_ENTRIES-1:0][LINE_W-1:0] move_line_q;
+  logic [MOVE_ENTRIES-1:0] move_nb_q;
 
   // Register the output
   logic out_valid_q;
   logic [MSHR_W-1:0] out_mshr_q;
+  logic out_place_q;
+  logic out_nb_q;
+  logic [LINE_W-1:0] out_line_q;
+
+  // Name the line each MSHR moves next. The relocation takes the neighbour's lines from the
+  // bottom and the shift takes the lines above the demanded line from the top, in the same
+  // order as the slots they walk.
+  logic [MSHRS-1:0][LINE_W-1:0] reloc_line;
+  logic [MSHRS-1:0][LINE_W-1:0] shift_line;
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      reloc_line[m] = '0;
+      shift_line[m] = '0;
+      for (int j = SB_LINES - 1; j >= 0; j--) begin
+        if (op_i[m].nb_present[j] && COUNT_W'(j) >= reloc_from_q[m]) reloc_line[m] = LINE_W'(j);
+      end
+      for (int j = 0; j < SB_LINES; j++) begin
+        if (op_i[m].present[j] && LINE_W'(j) > op_i[m].line && COUNT_W'(j) < shift_below_q[m]) begin
+          shift_line[m] = LINE_W'(j);
+        end
+      end
+    end
+  end
 
   // Find a free move entry
   logic any_free;
@@ -140,6 +176,12 @@ module plc_mshr_near
 
   // Build the granted operation
   near_req_t grant_req;
+  logic grant_place;
+  logic grant_nb;
+  logic [LINE_W-1:0] grant_line;
+  logic grant_reloc;
+
+  assign grant_reloc = reloc_left_q[grant_idx] != '0;
 
   always_comb begin
     grant_req.write = !grant_read;
@@ -157,6 +199,13 @@ module plc_mshr_near
     end
   end
 
+  // A failed fill is written but never reported in place, so its requests wait for op_ready
+  always_comb begin
+    grant_place = grant_write || (grant_fill && !cand_error_i);
+    grant_nb = grant_write && move_nb_q[grant_entry];
+    grant_line = grant_write ? move_line_q[grant_entry] : cand_line_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -169,12 +218,57 @@ module plc_mshr_near
 
   always_ff @(posedge clk_i) begin
     if (grant) begin
-      near_req_o <= grant_req;
-      out_mshr_q <= grant_idx;
+      near_req_o  <= grant_req;
+      out_mshr_q  <= grant_idx;
+      out_place_q <= grant_place;
+      out_nb_q    <= grant_nb;
+      out_line_q  <= grant_line;
     end
   end
 
   assign near_valid_o = out_valid_q;
+
+  // Report a line in place once its final write is handed
+  logic placed;
+  line_vec_t [MSHRS-1:0] placed_own_q;
+  line_vec_t [MSHRS-1:0] placed_nb_q;
+  logic place_valid_q;
+  logic [MSHR_W-1:0] place_mshr_q;
+  logic place_nb_q;
+  logic [LINE_W-1:0] place_line_q;
+
+  assign placed = out_valid_q && near_ready_i && out_place_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_own_q  <= '0;
+      placed_nb_q   <= '0;
+      place_valid_q <= 1'b0;
+    end else begin
+      place_valid_q <= placed;
+      if (placed && out_nb_q) placed_nb_q[out_mshr_q][out_line_q] <= 1'b1;
+      if (placed && !out_nb_q) placed_own_q[out_mshr_q][out_line_q] <= 1'b1;
+      if (alloc_i) begin
+        placed_own_q[alloc_idx_i] <= '0;
+        placed_nb_q[alloc_idx_i]  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (placed) begin
+      place_mshr_q <= out_mshr_q;
+      place_nb_q   <= out_nb_q;
+      place_line_q <= out_line_q;
+    end
+  end
+
+  assign placed_own_o  = placed_own_q;
+  assign placed_nb_o   = placed_nb_q;
+  assign place_valid_o = place_valid_q;
+  assign place_mshr_o  = place_mshr_q;
+  assign place_nb_o    = place_nb_q;
+  assign place_line_o  = place_line_q;
 
   // Advance move-buffer entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,7 +287,11 @@ module plc_mshr_near
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_read) move_dst_q[free_idx] <= dst_q[grant_idx];
+    if (grant_read) begin
+      move_dst_q[free_idx]  <= dst_q[grant_idx];
+      move_nb_q[free_idx]   <= grant_reloc;
+      move_line_q[free_idx] <= grant_reloc ? reloc_line[grant_idx] : shift_line[grant_idx];
+    end
   end
 
   // Update per-MSHR counts
@@ -203,13 +301,17 @@ module plc_mshr_near
       reloc_left_q <= '0;
       shift_left_q <= '0;
       fills_left_q <= '0;
+      reloc_from_q <= '0;
+      shift_below_q <= '0;
     end else begin
       if (grant_fill) fills_left_q[grant_idx] <= fills_left_q[grant_idx] - COUNT_W'(1);
       if (grant_read) begin
-        if (reloc_left_q[grant_idx] != '0) begin
+        if (grant_reloc) begin
           reloc_left_q[grant_idx] <= reloc_left_q[grant_idx] - COUNT_W'(1);
+          reloc_from_q[grant_idx] <= COUNT_W'(reloc_line[grant_idx]) + COUNT_W'(1);
         end else begin
-          shift_left_q[grant_idx] <= shift_left_q[grant_idx] - COUNT_W'(1);
+          shift_left_q[grant_idx]  <= shift_left_q[grant_idx] - COUNT_W'(1);
+          shift_below_q[grant_idx] <= COUNT_W'(shift_line[grant_idx]);
         end
       end
       if (setup_valid_i) begin
@@ -217,6 +319,8 @@ module plc_mshr_near
         reloc_left_q[setup_idx_i] <= reloc_count_i;
         shift_left_q[setup_idx_i] <= shift_count_i;
         fills_left_q[setup_idx_i] <= fetch_count_i;
+        reloc_from_q[setup_idx_i] <= '0;
+        shift_below_q[setup_idx_i] <= COUNT_W'(SB_LINES);
       end
       if (alloc_i) armed_q[alloc_idx_i] <= 1'b0;
     end
@@ -255,5 +359,16 @@ module plc_mshr_near
   `PLC_ASSERT(a_fill_count, grant_fill |-> fills_left_q[grant_idx] != '0)
   `PLC_ASSERT(a_read_has_entry, grant_read |-> any_free && moves_left[grant_idx])
   `PLC_ASSERT(a_setup_not_armed, setup_valid_i |-> !armed_q[setup_idx_i])
+
+  // Check that moves walk present lines and that a line is placed once per operation
+  `PLC_ASSERT(a_reloc_line_present,
+              grant_read && grant_reloc |-> op_i[grant_idx].nb_present[reloc_line[grant_idx]])
+  `PLC_ASSERT(
+      a_shift_line_present,
+      grant_read && !grant_reloc |-> op_i[grant_idx].present[shift_line[grant_idx]] && shift_line[grant_idx] > op_i[grant_idx].line)
+  `PLC_ASSERT(a_fill_line_fetched, grant_fill |-> op_i[grant_idx].fetch[cand_line_i])
+  `PLC_ASSERT(a_place_own_once, placed && !out_nb_q |-> !placed_own_q[out_mshr_q][out_line_q])
+  `PLC_ASSERT(a_place_nb_once, placed && out_nb_q |-> !placed_nb_q[out_mshr_q][out_line_q])
+  `PLC_ASSERT(a_place_nb_relocated, placed && out_nb_q |-> op_i[out_mshr_q].kind == OP_RELOCATE)
 
 endmodule

@@ -209,6 +209,13 @@ module plc_slice
   // Miss handling wiring
   logic hold_insert;
   logic [MSHR_W-1:0] hold_insert_mshr;
+  cam_query_t hold_insert_query;
+  logic hold_insert_nb;
+  logic hold_in_place;
+  logic place_valid;
+  logic [MSHR_W-1:0] place_mshr;
+  logic place_nb;
+  logic [LINE_W-1:0] place_line;
   logic hold_release;
   logic [MSHR_W-1:0] hold_release_mshr;
   logic [MSHRS-1:0] op_ready;
@@ -489,6 +496,13 @@ module plc_slice
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
+      .hold_insert_query_i(hold_insert_query),
+      .hold_insert_nb_o   (hold_insert_nb),
+      .hold_in_place_o    (hold_in_place),
+      .place_valid_o      (place_valid),
+      .place_mshr_o       (place_mshr),
+      .place_nb_o         (place_nb),
+      .place_line_o       (place_line),
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
       .hold_check_i       (hold_check),
@@ -553,6 +567,13 @@ module plc_slice
       .op_ready_i    (op_ready),
       .insert_o      (hold_insert),
       .insert_mshr_o (hold_insert_mshr),
+      .insert_query_o(hold_insert_query),
+      .insert_nb_i   (hold_insert_nb),
+      .in_place_i    (hold_in_place),
+      .place_valid_i (place_valid),
+      .place_mshr_i  (place_mshr),
+      .place_nb_i    (place_nb),
+      .place_line_i  (place_line),
       .release_o     (hold_release),
       .release_mshr_o(hold_release_mshr),
       .check_o       (hold_check),
