@@ -13,6 +13,13 @@ module tb;
   logic [MSHRS-1:0] op_ready;
   logic insert;
   logic [MSHR_W-1:0] insert_mshr;
+  cam_query_t insert_query;
+  logic insert_nb;
+  logic in_place;
+  logic place_valid;
+  logic [MSHR_W-1:0] place_mshr;
+  logic place_nb;
+  logic [LINE_W-1:0] place_line;
   logic release_pulse;
   logic [MSHR_W-1:0] release_mshr;
   logic near_valid;
@@ -30,6 +37,11 @@ module tb;
   bit full_of[SEQS];
   bit late_of[SEQS];
   bit [LINE_W-1:0] line_of[SEQS];
+  bit nb_of[SEQS];
+
+  // Lines each operation has put in place, own and neighbour, as the miss engine reports them
+  localparam int unsigned LINE_POOL = 4;
+  bit [1:0][SB_LINES-1:0] placed[MSHRS];
 
   always #5 clk = ~clk;
 
@@ -46,6 +58,13 @@ module tb;
       .op_ready_i    (op_ready),
       .insert_o      (insert),
       .insert_mshr_o (insert_mshr),
+      .insert_query_o(insert_query),
+      .insert_nb_i   (insert_nb),
+      .in_place_i    (in_place),
+      .place_valid_i (place_valid),
+      .place_mshr_i  (place_mshr),
+      .place_nb_i    (place_nb),
+      .place_line_i  (place_line),
       .release_o     (release_pulse),
       .release_mshr_o(release_mshr),
       .check_o       (check_line),
@@ -61,15 +80,22 @@ module tb;
   // A failure that the miss engine reports only at release
   assign check_failed = late_of[seq_of(near_req)];
 
+  // Answer the insert look-up from the placed lines, with this cycle's report included
+  assign insert_nb = nb_of[seq_of(hold_req.req)];
+  assign in_place = placed[hold_req.mshr][insert_nb][hold_req.line];
+
   // A request is named by a sequence number carried in its set and slot fields
   typedef struct {
     int unsigned seq;
     int unsigned mshr;
+    bit nb;
+    int unsigned line;
+    bit placed;
   } entry_t;
 
   entry_t pool[$];
   entry_t snapshot[$];
-  int unsigned fifo[MSHRS][$];
+  int unsigned fifo[MSHRS][2][SB_LINES][$];
   int unsigned outstanding[MSHRS];
   bit [MSHRS-1:0] ready_snapshot;
   int unsigned passed = 0;
@@ -78,7 +104,8 @@ module tb;
   int unsigned released = 0;
   int unsigned inserted = 0;
   int unsigned full_cycles = 0;
-
+  int unsigned placed_releases = 0;
+  int unsigned early_releases = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -99,19 +126,171 @@ module tb;
     hold_req.req.buffer = hold_req.req.write ? NBUF_WDB : NBUF_RBUF;
     hold_req.req.index = BUF_IDX_W'($urandom);
     hold_req.sb = SB_ADDR_W'($urandom);
-    hold_req.line = LINE_W'($urandom);
+    hold_req.line = LINE_W'($urandom_range(LINE_POOL - 1));
     hold_req.failed = $urandom_range(99) < 10;
     hold_req.full = hold_req.req.write && $urandom_range(99) < 20;
     failed_of[seq] = hold_req.failed;
     full_of[seq] = hold_req.full;
     late_of[seq] = $urandom_range(99) < 10;
     line_of[seq] = hold_req.line;
+    nb_of[seq] = $urandom_range(99) < 30;
+  endtask
+
+  // Report a line in place, mostly one that a waiting request needs
+  task automatic new_place();
+    if (pool.size() != 0 && $urandom_range(99) < 70) begin
+      entry_t entry;
+      entry = pool[$urandom_range(pool.size()-1)];
+      place_mshr = MSHR_W'(entry.mshr);
+      place_nb = entry.nb;
+      place_line = LINE_W'(entry.line);
+    end else begin
+      place_mshr = MSHR_W'($urandom_range(MSHRS - 1));
+      place_nb   = 1'($urandom_range(1));
+      place_line = LINE_W'($urandom_range(LINE_POOL - 1));
+    end
+  endtask
+
+  // Mark a report in the vectors and in the entries that were already waiting
+  task automatic apply_place();
+    placed[place_mshr][place_nb][place_line] = 1'b1;
+    foreach (pool[i]) begin
+      if (pool[i].mshr == 32'(place_mshr) && pool[i].nb == place_nb &&
+          pool[i].line == 32'(place_line)) begin
+        pool[i].placed = 1'b1;
+      end
+    end
+  endtask
+
+  // Release one request and check the per-line order
+  task automatic take_release(input bit drain);
+    int unsigned m;
+    int unsigned seq;
+    m   = 32'(release_mshr);
+    seq = seq_of(near_req);
+    check(fifo[m][nb_of[seq]][line_of[seq]].size() != 0, $sformatf(
+          "release of %0d on MSHR %0d with nothing held on its line", seq, m));
+    if (fifo[m][nb_of[seq]][line_of[seq]].size() != 0) begin
+      check(fifo[m][nb_of[seq]][line_of[seq]][0] == seq, $sformatf(
+            "MSHR %0d line %0d released %0d before %0d",
+            m,
+            line_of[seq],
+            seq,
+            fifo[m][nb_of[seq]][line_of[seq]][0]
+            ));
+      void'(fifo[m][nb_of[seq]][line_of[seq]].pop_front());
+      outstanding[m]--;
+    end
+    if (!drain && !op_ready[m]) early_releases++;
+    released++;
   endtask
 
   // A request to a failed line leaves by the SLVERR port, except a full write
   function automatic bit error_of(int unsigned seq);
     return !full_of[seq] && (failed_of[seq] || late_of[seq]);
   endfunction
+
+  // Hold one request and report whether it is inserted
+  task automatic hold_one(input int unsigned seq, input int unsigned mshr, input bit nb,
+                          input int unsigned line);
+    @(negedge clk);
+    hold_req = '0;
+    hold_req.mshr = MSHR_W'(mshr);
+    {hold_req.req.set, hold_req.req.slot} = (SET_W + SLOT_W)'(seq);
+    hold_req.req.buffer = NBUF_RBUF;
+    hold_req.line = LINE_W'(line);
+    failed_of[seq] = 1'b0;
+    full_of[seq] = 1'b0;
+    late_of[seq] = 1'b0;
+    line_of[seq] = LINE_W'(line);
+    nb_of[seq] = nb;
+    hold_valid = 1'b1;
+    #1;
+    check(hold_ready, $sformatf("directed request %0d not taken", seq));
+    @(negedge clk);
+    hold_valid = 1'b0;
+  endtask
+
+  // Report one line in place for one cycle
+  task automatic place_one(input int unsigned mshr, input bit nb, input int unsigned line);
+    @(negedge clk);
+    place_mshr  = MSHR_W'(mshr);
+    place_nb    = nb;
+    place_line  = LINE_W'(line);
+    place_valid = 1'b1;
+    placed[mshr][nb][line] = 1'b1;
+    @(negedge clk);
+    place_valid = 1'b0;
+  endtask
+
+  // Collect what leaves over a number of cycles
+  task automatic collect(input int unsigned cycles, ref int unsigned out[$]);
+    repeat (cycles) begin
+      #1;
+      if (near_valid && near_ready) out.push_back(seq_of(near_req));
+      @(negedge clk);
+    end
+  endtask
+
+  // Two operations move one line, and a relocation moves a neighbour line of the same index
+  task automatic directed();
+    int unsigned out[$];
+    localparam int unsigned BASE = 1 << (SET_W + SLOT_W - 1);
+
+    $display("hold_queue: directed release of one line moved by two operations");
+    @(negedge clk);
+    op_ready   = '0;
+    near_ready = 1'b1;
+    for (int unsigned m = 0; m < MSHRS; m++) placed[m] = '0;
+    hold_one(BASE + 0, 2, 1'b0, 5);
+    hold_one(BASE + 1, 3, 1'b0, 5);
+    hold_one(BASE + 2, 2, 1'b0, 5);
+    hold_one(BASE + 3, 2, 1'b0, 6);
+    hold_one(BASE + 4, 4, 1'b1, 7);
+    hold_one(BASE + 5, 4, 1'b0, 7);
+    hold_one(BASE + 6, 4, 1'b1, 7);
+    collect(10, out);
+    check(out.size() == 0, $sformatf("%0d requests left before any line was placed", out.size()));
+
+    // Place line 5 of MSHR 2 and expect both of its requests, in order, and nothing else
+    place_one(2, 1'b0, 5);
+    collect(10, out);
+    check(out.size() == 2 && out[0] == BASE + 0 && out[1] == BASE + 2, $sformatf(
+          "placing line 5 of MSHR 2 released %p", out));
+    out.delete();
+
+    // A request inserted after its line was placed leaves at once
+    hold_one(BASE + 7, 2, 1'b0, 5);
+    collect(10, out);
+    check(out.size() == 1 && out[0] == BASE + 7, $sformatf(
+          "a request held after its line was placed released %p", out));
+    out.delete();
+
+    // The relocated neighbour line leaves, the own line of the same index stays
+    place_one(4, 1'b1, 7);
+    collect(10, out);
+    check(out.size() == 2 && out[0] == BASE + 4 && out[1] == BASE + 6, $sformatf(
+          "placing neighbour line 7 of MSHR 4 released %p", out));
+    out.delete();
+
+    // The younger operation releases its own request only on its own report
+    place_one(3, 1'b0, 6);
+    collect(10, out);
+    check(out.size() == 0, $sformatf("a report for another line released %p", out));
+    place_one(3, 1'b0, 5);
+    collect(10, out);
+    check(out.size() == 1 && out[0] == BASE + 1, $sformatf(
+          "placing line 5 of MSHR 3 released %p", out));
+    out.delete();
+
+    // op_ready releases the rest
+    @(negedge clk);
+    op_ready = '1;
+    collect(10, out);
+    check(out.size() == 2 && out[0] == BASE + 3 && out[1] == BASE + 5, $sformatf(
+          "op_ready released %p", out));
+    $display("hold_queue: directed release done, %0d checks failed", failed);
+  endtask
 
   initial begin
     bit prev_valid;
@@ -124,8 +303,13 @@ module tb;
     hold_valid = 1'b0;
     hold_req = '0;
     op_ready = '0;
-    near_ready = 1'b0;
-    prev_valid = 1'b0;
+    place_valid = 1'b0;
+    place_mshr = '0;
+    place_nb = 1'b0;
+    place_line = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) placed[m] = '0;
+    near_ready  = 1'b0;
+    prev_valid  = 1'b0;
     prev_accept = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -146,11 +330,12 @@ module tb;
         oldest = -1;
         foreach (snapshot[i]) begin
           if (snapshot[i].seq == seq_of(near_req)) found = i;
-          if (oldest < 0 && ready_snapshot[snapshot[i].mshr]) oldest = i;
+          if (oldest < 0 && (ready_snapshot[snapshot[i].mshr] || snapshot[i].placed)) oldest = i;
         end
         check(found >= 0, $sformatf("output %0d was not in the pool", seq_of(near_req)));
         check(found >= 0 && found == oldest, $sformatf(
               "output %0d is not the oldest eligible", seq_of(near_req)));
+        if (found >= 0 && snapshot[found].placed) placed_releases++;
         foreach (pool[i]) begin
           if (pool[i].seq == seq_of(near_req)) begin
             pool.delete(i);
@@ -159,11 +344,23 @@ module tb;
         end
       end
 
-      // Retire MSHRs with nothing held, and raise op_ready at random
+      // Retire MSHRs with nothing held, which starts a new operation with nothing placed, and
+      // raise op_ready at random
       for (int unsigned m = 0; m < MSHRS; m++) begin
-        if (op_ready[m] && outstanding[m] == 0 && $urandom_range(99) < 10) op_ready[m] = 1'b0;
-        else if (!op_ready[m] && $urandom_range(99) < rise_pct) op_ready[m] = 1'b1;
+        if (op_ready[m] && outstanding[m] == 0 && !(hold_valid && hold_req.mshr == MSHR_W'(m)) &&
+            $urandom_range(
+                99
+            ) < 10) begin
+          op_ready[m] = 1'b0;
+          placed[m]   = '0;
+        end else if (!op_ready[m] && $urandom_range(99) < rise_pct) begin
+          op_ready[m] = 1'b1;
+        end
       end
+
+      // Report a line in place now and then
+      place_valid = $urandom_range(99) < rise_pct * 2;
+      if (place_valid) new_place();
 
       // Drive a request (held stable until taken) and the near ready
       if (!hold_valid && $urandom_range(99) < send_pct) begin
@@ -173,9 +370,10 @@ module tb;
       near_ready = $urandom_range(99) < 60;
       #1;
 
-      // Snapshot what the next pick may see
+      // Snapshot what the next pick may see, before this cycle's report lands
       snapshot = pool;
       ready_snapshot = op_ready;
+      if (place_valid) apply_place();
 
       // Insert bookkeeping
       check(insert == (hold_valid && hold_ready), "insert_o does not match the handshake");
@@ -183,10 +381,15 @@ module tb;
       if (hold_valid && hold_ready) begin
         entry_t entry;
         check(insert_mshr == hold_req.mshr, "insert_mshr_o is wrong");
-        entry.seq  = seq_of(hold_req.req);
+        entry.seq = seq_of(hold_req.req);
         entry.mshr = 32'(hold_req.mshr);
+        entry.nb = nb_of[entry.seq];
+        entry.line = 32'(hold_req.line);
+        entry.placed = in_place;
+        check(insert_query.sb == hold_req.sb && insert_query.line == hold_req.line,
+              "insert_query_o does not name the inserted line");
         pool.push_back(entry);
-        fifo[entry.mshr].push_back(entry.seq);
+        fifo[entry.mshr][entry.nb][entry.line].push_back(entry.seq);
         outstanding[entry.mshr]++;
         inserted++;
       end
@@ -207,22 +410,10 @@ module tb;
       check(full_release == (release_pulse && full_of[seq_of(near_req)]),
             "full_release_o does not match the released full write");
 
-      // Release bookkeeping and per-MSHR order
+      // Release bookkeeping and per-line order
       check(release_pulse == (fail_valid || (near_valid && near_ready)),
             "release_o does not match the handshake");
-      if (fail_valid || (near_valid && near_ready)) begin
-        int unsigned m;
-        m = 32'(release_mshr);
-        check(fifo[m].size() != 0, $sformatf("release on MSHR %0d with nothing held", m));
-        if (fifo[m].size() != 0) begin
-          check(fifo[m][0] == seq_of(near_req), $sformatf(
-                "MSHR %0d released %0d before %0d", m, seq_of(near_req), fifo[m][0]));
-          void'(fifo[m].pop_front());
-          outstanding[m]--;
-        end
-        check(op_ready[m], $sformatf("release on MSHR %0d without op_ready", m));
-        released++;
-      end
+      if (fail_valid || (near_valid && near_ready)) take_release(1'b0);
       prev_valid = near_valid || fail_valid;
       prev_accept = fail_valid || (near_valid && near_ready);
 
@@ -232,36 +423,37 @@ module tb;
       if (taken) hold_valid = 1'b0;
 
       if (cycle % 10000 == 9999) begin
-        $display("hold_queue: cycle %0d, %0d released, %0d cycles full, %0d checks failed",
-                 cycle + 1, released, full_cycles, failed);
+        $display(
+            "hold_queue: cycle %0d, %0d released, %0d by their line, %0d cycles full, %0d checks failed",
+            cycle + 1, released, placed_releases, full_cycles, failed);
       end
     end
 
     // Drain everything with op_ready up
     @(negedge clk);
-    hold_valid = 1'b0;
-    op_ready   = '1;
-    near_ready = 1'b1;
+    hold_valid  = 1'b0;
+    place_valid = 1'b0;
+    op_ready    = '1;
+    near_ready  = 1'b1;
     repeat (200) begin
       #1;
-      if (fail_valid || (near_valid && near_ready)) begin
-        int unsigned m;
-        m = 32'(release_mshr);
-        if (fifo[m].size() != 0) begin
-          check(fifo[m][0] == seq_of(near_req), "drain order");
-          void'(fifo[m].pop_front());
-        end
-        released++;
-      end
+      if (fail_valid || (near_valid && near_ready)) take_release(1'b1);
       @(negedge clk);
     end
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      check(fifo[m].size() == 0, $sformatf("MSHR %0d still holds %0d", m, fifo[m].size()));
+      check(outstanding[m] == 0, $sformatf("MSHR %0d still holds %0d", m, outstanding[m]));
     end
     check(full_cycles > 100, "the pool never filled");
+    check(
+        placed_releases > 1000 && early_releases > 500, $sformatf(
+        "too few releases by line: %0d placed, %0d before op_ready", placed_releases, early_releases
+        ));
     check(released == inserted, $sformatf("released %0d of %0d", released, inserted));
+    $display("hold_queue: %0d requests released, %0d by their line (%0d before op_ready)",
+             released, placed_releases, early_releases);
+    $display("hold_queue: pool full for %0d cycles", full_cycles);
 
-    $display("hold_queue: %0d requests released, pool full for %0d cycles", released, full_cycles);
+    directed();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "hold_queue failed");
     $finish;
