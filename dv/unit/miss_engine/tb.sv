@@ -22,6 +22,13 @@ module tb;
   cam_result_t cam_result;
   logic hold_insert;
   logic [MSHR_W-1:0] hold_insert_mshr;
+  cam_query_t hold_insert_query;
+  logic hold_insert_nb;
+  logic hold_in_place;
+  logic place_valid;
+  logic [MSHR_W-1:0] place_mshr;
+  logic place_nb;
+  logic [LINE_W-1:0] place_line;
   logic hold_pend;
   logic [MSHR_W-1:0] hold_pend_mshr;
   logic hold_release;
@@ -86,6 +93,13 @@ module tb;
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
+      .hold_insert_query_i(hold_insert_query),
+      .hold_insert_nb_o   (hold_insert_nb),
+      .hold_in_place_o    (hold_in_place),
+      .place_valid_o      (place_valid),
+      .place_mshr_o       (place_mshr),
+      .place_nb_o         (place_nb),
+      .place_line_o       (place_line),
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
       .hold_check_i       (hold_check),
@@ -147,6 +161,11 @@ module tb;
     int unsigned far_lines[$];
     int unsigned move_src[$];
     int unsigned move_dst[$];
+    int unsigned move_line[$];
+    bit move_nb[$];
+    line_vec_t placed_own;
+    line_vec_t placed_nb;
+    int unsigned held_keys[$];
     int unsigned fill_slot[SB_LINES];
     bit [ROW_SLOTS-1:0] is_src;
     bit [ROW_SLOTS-1:0] src_read;
@@ -179,6 +198,7 @@ module tb;
   int unsigned frb_mshr[FRB_ENTRIES];
   int unsigned frb_line[FRB_ENTRIES];
   int unsigned frb_token[FRB_ENTRIES];
+  bit frb_error[FRB_ENTRIES];
   int unsigned free_count;
   longint unsigned fill_due[FRB_ENTRIES];
   bit fill_pending[FRB_ENTRIES];
@@ -220,6 +240,17 @@ module tb;
   int unsigned repairs = 0;
   int unsigned kept_cycles = 0;
   int unsigned failed_hits = 0;
+
+  // Line reports expected one cycle after a near write is handed
+  bit exp_place;
+  int unsigned exp_mshr;
+  bit exp_nb;
+  int unsigned exp_line;
+  int unsigned places = 0;
+  int unsigned nb_places = 0;
+  int unsigned early_releases = 0;
+  int unsigned placed_inserts = 0;
+  int unsigned nb_inserts = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -316,16 +347,30 @@ module tb;
         x.move_src.push_back((op.nb_old_start + k) % ROW_SLOTS);
         x.move_dst.push_back((op.nb_new_start + k) % ROW_SLOTS);
       end
+      for (int unsigned j = 0; j < SB_LINES; j++) begin
+        if (op.nb_present[j]) begin
+          x.move_line.push_back(j);
+          x.move_nb.push_back(1'b1);
+        end
+      end
     end
     if (op.kind != OP_FILL) begin
+      int unsigned above_lines[$];
       above = 0;
-      for (int unsigned j = op.line + 1; j < SB_LINES; j++) above += op.present[j];
+      for (int unsigned j = op.line + 1; j < SB_LINES; j++) begin
+        above += op.present[j];
+        if (op.present[j]) above_lines.push_back(j);
+      end
       line_slot = slot_of(op, op.line);
       for (int unsigned i = above; i >= 1; i--) begin
         x.move_src.push_back((line_slot + i - 1) % ROW_SLOTS);
         x.move_dst.push_back((line_slot + i) % ROW_SLOTS);
+        x.move_line.push_back(above_lines[i-1]);
+        x.move_nb.push_back(1'b0);
       end
     end
+    x.placed_own = '0;
+    x.placed_nb = '0;
     x.is_src = '0;
     foreach (x.move_src[i]) x.is_src[x.move_src[i]] = 1'b1;
     x.go_wait = $urandom_range(3);
@@ -363,6 +408,32 @@ module tb;
     ) && x.op.nb_present[line]);
   endfunction
 
+  // Pick a line that the operation moves, as the tag pipeline holds requests only on those
+  function automatic cam_query_t pending_query(mshr_model x);
+    cam_query_t query;
+    int unsigned lines[$];
+    bit nb;
+    nb = x.op.kind == OP_RELOCATE && $urandom_range(99) < 40;
+    for (int unsigned j = 0; j < SB_LINES; j++) begin
+      if (nb ? x.op.nb_present[j] : (x.op.present[j] && (x.op.kind == OP_FILL || j >= x.op.line)))
+        lines.push_back(j);
+    end
+    query.sb   = nb ? sb_of(x.op.nb_tag, x.op.set) : sb_of(x.op.tag, x.op.set);
+    query.line = LINE_W'(lines[$urandom_range(lines.size()-1)]);
+    return query;
+  endfunction
+
+  // Lines an operation must report in place by the time it raises op_ready
+  function automatic line_vec_t expect_own(mshr_model x, line_vec_t failed);
+    line_vec_t vec;
+    vec = x.op.fetch & ~failed;
+    if (x.op.kind != OP_FILL) begin
+      for (int unsigned j = 0; j < SB_LINES; j++)
+      if (j > x.op.line && x.op.present[j]) vec[j] = 1'b1;
+    end
+    return vec;
+  endfunction
+
   function automatic bit wb_blocked(mshr_model x);
     for (int unsigned g = 0; g < GROUPS; g++) begin
       if (x.snap[g] && glive[g] && glife[g] == x.snap_life[g] && gsb[g] == sb_of(
@@ -393,7 +464,7 @@ module tb;
     look_match_q[0] <= match;
     look_match_q[1] <= still_live(look_match_q[0]);
     last = still_live(look_match_q[1]);
-    fwd_wait <= last != '0;
+    fwd_wait  <= last != '0;
     fwd_group <= '0;
     for (int unsigned g = 0; g < GROUPS; g++) if (last[g]) fwd_group <= GROUP_W'(g);
   end
@@ -422,6 +493,8 @@ module tb;
 
     void'($urandom(32'd2024));
     pend_left = 0;
+    exp_place = 1'b0;
+    hold_insert_query = '0;
     mshr_valid = 1'b0;
     mshr_alloc = '0;
     cam_query_valid = 1'b0;
@@ -559,7 +632,15 @@ module tb;
         end
       end
 
-      // Hold queue releases on op_ready
+      // Name the line of the inserted request
+      hold_insert_query = '0;
+      if (hold_insert && mshr_valid && mshr_ready && hold_insert_mshr == mshr_alloc_idx) begin
+        hold_insert_query = '{sb: sb_of(mshr_alloc.tag, mshr_alloc.set), line: mshr_alloc.line};
+      end else if (hold_insert && live[hold_insert_mshr]) begin
+        hold_insert_query = pending_query(mm[hold_insert_mshr]);
+      end
+
+      // Hold queue releases a request whose line is in place or whose MSHR has op_ready
       hold_release = 1'b0;
       if ($urandom_range(99) < 50) begin
         int unsigned start;
@@ -567,9 +648,23 @@ module tb;
         for (int unsigned k = 0; k < MSHRS; k++) begin
           int unsigned m;
           m = (start + k) % MSHRS;
-          if (!hold_release && live[m] && mm[m].held != 0 && op_ready[m]) begin
-            hold_release = 1'b1;
-            hold_release_mshr = MSHR_W'(m);
+          if (!hold_release && live[m] && mm[m].held != 0) begin
+            int at;
+            at = -1;
+            foreach (mm[m].held_keys[i]) begin
+              int unsigned key;
+              key = mm[m].held_keys[i];
+              if (at < 0 && (op_ready[m] || (key >= SB_LINES ? mm[m].placed_nb[key-SB_LINES] :
+                                               mm[m].placed_own[key]))) begin
+                at = i;
+              end
+            end
+            if (at >= 0) begin
+              hold_release = 1'b1;
+              hold_release_mshr = MSHR_W'(m);
+              if (!op_ready[m]) early_releases++;
+              mm[m].held_keys.delete(at);
+            end
           end
         end
       end
@@ -598,6 +693,7 @@ module tb;
           far_fill.line = LINE_W'(frb_line[f]);
           far_fill.frb = FRB_IDX_W'(f);
           far_fill.error = $urandom_range(99) < 3;
+          frb_error[f] = far_fill.error;
           fill_pending[f] = 1'b0;
           if (far_fill.error) fill_errors++;
         end
@@ -645,6 +741,56 @@ module tb;
         end
       end
       #1;
+
+      // Line reports follow the near writes one cycle later
+      check(place_valid == exp_place, $sformatf(
+            "line report %0d, expected %0d", place_valid, exp_place));
+      if (place_valid && exp_place) begin
+        check(32'(place_mshr) == exp_mshr && place_nb == exp_nb && 32'(place_line) == exp_line,
+              $sformatf(
+              "line report MSHR %0d nb %0d line %0d, expected MSHR %0d nb %0d line %0d",
+              place_mshr,
+              place_nb,
+              place_line,
+              exp_mshr,
+              exp_nb,
+              exp_line
+              ));
+        if (live[exp_mshr]) begin
+          if (exp_nb) mm[exp_mshr].placed_nb[exp_line] = 1'b1;
+          else mm[exp_mshr].placed_own[exp_line] = 1'b1;
+        end
+        places++;
+        if (exp_nb) nb_places++;
+      end
+      exp_place = 1'b0;
+
+      // The insert look-up answers from the lines reported so far
+      if (hold_insert && mshr_valid && mshr_ready && hold_insert_mshr == mshr_alloc_idx) begin
+        check(!hold_insert_nb && !hold_in_place, "a request held with its allocation looks placed");
+      end else if (hold_insert && live[hold_insert_mshr]) begin
+        mshr_model x;
+        bit nb;
+        x  = mm[hold_insert_mshr];
+        nb = hold_insert_query.sb != sb_of(x.op.tag, x.op.set);
+        check(hold_insert_nb == nb, $sformatf(
+              "insert on MSHR %0d named neighbour %0d, expected %0d",
+              hold_insert_mshr,
+              hold_insert_nb,
+              nb
+              ));
+        check(
+            hold_in_place == (nb ? x.placed_nb[hold_insert_query.line] :
+                                x.placed_own[hold_insert_query.line]),
+            $sformatf(
+            "insert on MSHR %0d line %0d in place %0d",
+            hold_insert_mshr,
+            hold_insert_query.line,
+            hold_in_place
+            ));
+        if (hold_in_place) placed_inserts++;
+        if (nb) nb_inserts++;
+      end
 
       // A failed MSHR stays busy after it finished until its record is free
       for (int unsigned m = 0; m < MSHRS; m++) begin
@@ -731,6 +877,17 @@ module tb;
               x.go && x.reads_done == x.move_src.size() && x.writes_done == x.move_src.size() &&
                 x.fills_done == x.fills_total,
               $sformatf("MSHR %0d op_ready too early", m));
+          check(x.placed_own == expect_own(x, failed_lines[m]), $sformatf(
+                "MSHR %0d reported own lines %h, expected %h",
+                m,
+                x.placed_own,
+                expect_own(
+                    x, failed_lines[m]
+                )
+                ));
+          check(x.placed_nb == (x.op.kind == OP_RELOCATE ? x.op.nb_present : '0), $sformatf(
+                "MSHR %0d reported neighbour lines %h, expected %h", m, x.placed_nb, x.op.nb_present
+                ));
         end
         check(live[m] || op_ready[m], $sformatf("free MSHR %0d without op_ready", m));
       end
@@ -781,7 +938,11 @@ module tb;
       end
 
       // Hold bookkeeping
-      if (hold_insert && live[hold_insert_mshr]) mm[hold_insert_mshr].held++;
+      if (hold_insert && live[hold_insert_mshr]) begin
+        mm[hold_insert_mshr].held++;
+        mm[hold_insert_mshr].held_keys.push_back(
+            hold_insert_nb ? SB_LINES + hold_insert_query.line : hold_insert_query.line);
+      end
       if (hold_release) mm[hold_release_mshr].held--;
 
       // Far reads: order within an MSHR, oldest MSHR first, interlock, credits
@@ -878,6 +1039,10 @@ module tb;
             check(!x.is_src[slot] || x.src_read[slot], $sformatf(
                   "slot %0d written before it was read", slot));
             row[s][slot] = mv_data[e];
+            exp_place = 1'b1;
+            exp_mshr = owner;
+            exp_nb = x.move_nb[mv_move[e]];
+            exp_line = x.move_line[mv_move[e]];
             mv_state[e] = 3;
             mv_due[e] = now + $urandom_range(0, 6);
             x.writes_done++;
@@ -891,6 +1056,10 @@ module tb;
             check(!x.is_src[slot] || x.src_read[slot], $sformatf(
                   "slot %0d filled before it was read", slot));
             row[s][slot] = frb_token[e];
+            exp_place = !frb_error[e];
+            exp_mshr = owner;
+            exp_nb = 1'b0;
+            exp_line = frb_line[e];
             free_pending[e] = 1'b1;
             free_due[e] = now + $urandom_range(1, 5);
             x.fills_done++;
@@ -906,7 +1075,10 @@ module tb;
               "chain allocation does not match");
         add_mshr(mshr_alloc_idx, mshr_alloc);
         failed_lines[mshr_alloc_idx] = '0;
-        if (hold_insert && hold_insert_mshr == mshr_alloc_idx) mm[mshr_alloc_idx].held++;
+        if (hold_insert && hold_insert_mshr == mshr_alloc_idx) begin
+          mm[mshr_alloc_idx].held++;
+          mm[mshr_alloc_idx].held_keys.push_back(mshr_alloc.line);
+        end
       end
       check(far_forward == 1'b0, "far_forward without forwarding");
 
@@ -935,6 +1107,17 @@ module tb;
           failed_hits
           ));
     check(wb_waits > 20, "too few MSHRs waited on a write-back group");
+    check(
+        places > 1000 && nb_places > 100 && early_releases > 100 && placed_inserts > 20 &&
+            nb_inserts > 50,
+        $sformatf(
+        "too few line reports: %0d lines, %0d neighbour lines, %0d early releases, %0d placed inserts, %0d neighbour inserts",
+        places,
+        nb_places,
+        early_releases,
+        placed_inserts,
+        nb_inserts
+        ));
     check(min_free + 2 * SB_LINES < FRB_ENTRIES,
           "the FRB never came within two super-blocks of full");
     $display("miss_engine: %0d fills, %0d grows, %0d relocations, %0d neighbour evictions",
@@ -945,6 +1128,11 @@ module tb;
              min_free);
     $display("miss_engine: %0d fill errors, %0d records, %0d repairs, %0d failed CAM answers",
              fill_errors, records, repairs, failed_hits);
+    $display(
+        "miss_engine: %0d lines reported in place (%0d neighbour), %0d released before op_ready",
+        places, nb_places, early_releases);
+    $display("miss_engine: %0d requests held on a placed line, %0d on a neighbour line",
+             placed_inserts, nb_inserts);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "miss_engine failed");
     $finish;
