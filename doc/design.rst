@@ -87,7 +87,7 @@ Units
    * - Hold queue
      - ``plc_hold_queue``
      - 32 requests waiting for their line. Releases one per cycle, oldest first, among
-       those whose MSHR has raised ``op_ready``.
+       those whose line is in place or whose MSHR has raised ``op_ready``.
    * - Set chain
      - ``plc_set_chain``
      - Orders the MSHRs and victim groups of each set by age.
@@ -148,6 +148,25 @@ below are the ones the units rely on.
    it has raised ``op_ready`` and none of its requests is left in the hold queue. A
    younger request to the line is therefore held behind the older ones and released
    after them.
+#. A held request is released by its own MSHR, line by line. It becomes eligible once
+   the MSHR has handed the near scheduler the write that puts its line into its final
+   slot, which is the fill write of a fetched line, the shift write of a line above the
+   demanded line or the relocation write of a neighbor line. The near scheduler keeps the
+   request behind that write because both touch the same slot, and no later step of the
+   operation touches that slot again. A line that no write of the operation places is
+   released at ``op_ready``. This covers the demanded line of a full write and a line
+   whose far read failed, whose requests are then answered SLVERR. The hold queue
+   releases the oldest eligible request, so the requests of one line of one MSHR leave in
+   decision order. A report of one MSHR never releases a request held on another, and two
+   operations that move one line release their requests in decision order through the
+   set chain (rule 8).
+#. The miss engine reports a placed line one cycle after the near scheduler takes its
+   write. The report sets a bit in one of two line vectors of the MSHR, one for its own
+   super-block and one for the relocated neighbor, which are cleared at allocation. The
+   hold queue marks the waiting entries that match the report. An entry inserted later
+   takes its bit from the vectors, and it is an entry of the neighbor when its
+   super-block matches the neighbor tag of a relocation. An entry inserted together with
+   the allocation of its MSHR starts as an own line that is not in place.
 #. An MSHR can retire after a younger request has found it at the stage 3 lookup and
    before that request reaches stage 4. Stage 4 then sends the request to the near
    scheduler as a hit, because its line is already in place. Retirement is not delayed
@@ -173,7 +192,8 @@ below are the ones the units rely on.
 #. Every read answers through the response buffer entry reserved at its acceptance. A
    held read is released to the near scheduler after its fill has been handed, and a far
    read buffer entry is freed when the near scheduler writes it into the row. Held reads
-   are not answered from the far read buffer, so a held read waits for the whole fill.
+   are not answered from the far read buffer, so a held read waits for the fill write of
+   its own line.
    No far read buffer entry or MSHR waits for the upstream RREADY.
 #. A write is acknowledged when its near write returns its B.
 
@@ -500,7 +520,9 @@ Budgets
        stream that also reads its footprint lines spends 16 pipeline cycles per
        super-block, so the decision stall must stay below 1.8 cycles per miss. With the
        present stall of 7 to 8 cycles such a stream is capped near 67%. It is held lower
-       still by the 32-entry hold queue, because its reads wait for the whole fill.
+       still by the 32-entry hold queue, because each held read waits for the far read of
+       its line. With per-line release the miss_stream_fp test measures 0.192 busy on the
+       footprint stream and miss_stream_dirty 0.188 on the dirty stream.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer
