@@ -343,6 +343,20 @@ module plc_miss_engine
       placed_nb[hold_insert_mshr_i][hold_insert_query_i.line] :
       placed_own[hold_insert_mshr_i][hold_insert_query_i.line]);
 
+  // A held request names a line that its operation moves, so it is placed or waits for op_ready
+  logic insert_pending;
+
+  always_comb begin
+    if (hold_insert_nb_o) begin
+      insert_pending = op_q[hold_insert_mshr_i].nb_present[hold_insert_query_i.line];
+    end else begin
+      insert_pending = {op_q[hold_insert_mshr_i].tag, op_q[hold_insert_mshr_i].set} ==
+          hold_insert_query_i.sb && op_q[hold_insert_mshr_i].present[hold_insert_query_i.line] &&
+          (op_q[hold_insert_mshr_i].kind == OP_FILL ||
+           hold_insert_query_i.line >= op_q[hold_insert_mshr_i].line);
+    end
+  end
+
   // Finish idle MSHRs. A lookup hit that has not reached the hold queue yet does not hold
   // the MSHR back: the tag pipeline sends such a request as a hit once the MSHR is gone,
   // because waiting for it here can deadlock against a full hold queue.
@@ -407,6 +421,7 @@ module plc_miss_engine
   `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
   `PLC_ASSERT(a_chained_ready, (chained_q & busy_q & ~op_ready_q) == '0)
   `PLC_ASSERT(a_retire_chained, (retire & ~(chained_q | chain_done)) == '0)
+  `PLC_ASSERT(a_insert_pending, hold_insert_i && !insert_fresh |-> insert_pending)
   `PLC_ASSERT(a_move_rd_data, move_rd_en_i |-> !move_wr_en_i || move_wr_idx_i != move_rd_idx_i)
 
 endmodule
