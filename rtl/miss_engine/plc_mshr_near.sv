@@ -363,9 +363,10 @@ module plc_mshr_near
   // Check that moves walk present lines and that a line is placed once per operation
   `PLC_ASSERT(a_reloc_line_present,
               grant_read && grant_reloc |-> op_i[grant_idx].nb_present[reloc_line[grant_idx]])
-  `PLC_ASSERT(
-      a_shift_line_present,
-      grant_read && !grant_reloc |-> op_i[grant_idx].present[shift_line[grant_idx]] && shift_line[grant_idx] > op_i[grant_idx].line)
+  `PLC_ASSERT(a_shift_line_present,
+              grant_read && !grant_reloc |-> op_i[grant_idx].present[shift_line[grant_idx]])
+  `PLC_ASSERT(a_shift_line_above,
+              grant_read && !grant_reloc |-> shift_line[grant_idx] > op_i[grant_idx].line)
   `PLC_ASSERT(a_fill_line_fetched, grant_fill |-> op_i[grant_idx].fetch[cand_line_i])
   `PLC_ASSERT(a_place_own_once, placed && !out_nb_q |-> !placed_own_q[out_mshr_q][out_line_q])
   `PLC_ASSERT(a_place_nb_once, placed && out_nb_q |-> !placed_nb_q[out_mshr_q][out_line_q])
