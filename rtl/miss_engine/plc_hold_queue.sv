@@ -13,8 +13,10 @@ module plc_hold_queue
     input  logic       [ MSHRS-1:0] op_ready_i,
     output logic                    insert_o,
     output logic       [MSHR_W-1:0] insert_mshr_o,
-    output cam_query_t              insert_query_o,
-    input  logic                    insert_nb_i,
+    output logic                    look_valid_o,
+    output logic       [MSHR_W-1:0] look_mshr_o,
+    output cam_query_t              look_o,
+    input  logic                    look_nb_i,
     input  logic                    in_place_i,
     input  logic                    place_valid_i,
     input  logic       [MSHR_W-1:0] place_mshr_i,
@@ -55,7 +57,6 @@ module plc_hold_queue
   assign hold_ready_o = !(&valid_q);
   assign insert_o = hold_valid_i && hold_ready_o;
   assign insert_mshr_o = hold_req_i.mshr;
-  assign insert_query_o = '{sb: hold_req_i.sb, line: hold_req_i.line};
 
   always_ff @(posedge clk_i) begin
     if (insert_o) begin
@@ -64,9 +65,37 @@ module plc_hold_queue
       line_q[free_idx]   <= '{sb: hold_req_i.sb, line: hold_req_i.line};
       failed_q[free_idx] <= hold_req_i.failed;
       full_q[free_idx]   <= hold_req_i.full;
-      nb_q[free_idx]     <= insert_nb_i;
     end
   end
+
+  // Look up the line of a new entry one cycle after its insert. The miss engine answers
+  // from line vectors that already hold this cycle's report, so the entry ignores that
+  // report until its neighbour flag is known.
+  logic look_valid_q;
+  logic [HOLD_IDX_W-1:0] look_idx_q;
+  logic [MSHR_W-1:0] look_mshr_q;
+  cam_query_t look_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_valid_q <= 1'b0;
+    end else begin
+      look_valid_q <= insert_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_o) begin
+      look_idx_q  <= free_idx;
+      look_mshr_q <= hold_req_i.mshr;
+      look_q      <= '{sb: hold_req_i.sb, line: hold_req_i.line};
+    end
+    if (look_valid_q) nb_q[look_idx_q] <= look_nb_i;
+  end
+
+  assign look_valid_o = look_valid_q;
+  assign look_mshr_o  = look_mshr_q;
+  assign look_o       = look_q;
 
   // Mark entries whose line their operation has put in place
   logic [HOLD_ENTRIES-1:0] place_match;
@@ -74,7 +103,8 @@ module plc_hold_queue
   always_comb begin
     for (int i = 0; i < HOLD_ENTRIES; i++) begin
       place_match[i] = place_valid_i && valid_q[i] && mshr_q[i] == place_mshr_i &&
-          nb_q[i] == place_nb_i && line_q[i].line == place_line_i;
+          nb_q[i] == place_nb_i && line_q[i].line == place_line_i &&
+          !(look_valid_q && look_idx_q == HOLD_IDX_W'(i));
     end
   end
 
@@ -83,7 +113,8 @@ module plc_hold_queue
       placed_q <= '0;
     end else begin
       placed_q <= placed_q | place_match;
-      if (insert_o) placed_q[free_idx] <= in_place_i;
+      if (look_valid_q) placed_q[look_idx_q] <= in_place_i;
+      if (insert_o) placed_q[free_idx] <= 1'b0;
     end
   end
 
@@ -172,5 +203,7 @@ module plc_hold_queue
   `PLC_ASSERT(a_one_pick, $onehot0(pick))
   `PLC_ASSERT(a_pick_if_eligible, |eligible |-> |pick)
   `PLC_ASSERT(a_insert_free, insert_o |-> !valid_q[free_idx])
+  `PLC_ASSERT(a_look_valid,
+              look_valid_q |-> valid_q[look_idx_q] && !(insert_o && free_idx == look_idx_q))
 
 endmodule

@@ -16,8 +16,10 @@ module plc_miss_engine
     output cam_result_t                  cam_result_o,
     input  logic                         hold_insert_i,
     input  logic        [    MSHR_W-1:0] hold_insert_mshr_i,
-    input  cam_query_t                   hold_insert_query_i,
-    output logic                         hold_insert_nb_o,
+    input  logic                         hold_look_valid_i,
+    input  logic        [    MSHR_W-1:0] hold_look_mshr_i,
+    input  cam_query_t                   hold_look_i,
+    output logic                         hold_look_nb_o,
     output logic                         hold_in_place_o,
     output logic                         place_valid_o,
     output logic        [    MSHR_W-1:0] place_mshr_o,
@@ -329,31 +331,26 @@ module plc_miss_engine
     end
   end
 
-  // Look up whether the line of an inserted request is already in place. A request inserted
-  // with the allocation of its MSHR must not see the vectors and operation of the previous
-  // occupant, so it starts as an own line with nothing placed.
-  logic insert_fresh;
-  logic [SB_ADDR_W-1:0] insert_nb_sb;
+  // Look up whether the line of a new held request is already in place
+  logic [SB_ADDR_W-1:0] look_nb_sb;
 
-  assign insert_fresh = alloc && alloc_idx == hold_insert_mshr_i;
-  assign insert_nb_sb = {op_q[hold_insert_mshr_i].nb_tag, op_q[hold_insert_mshr_i].set};
-  assign hold_insert_nb_o = !insert_fresh && op_q[hold_insert_mshr_i].kind == OP_RELOCATE &&
-      insert_nb_sb == hold_insert_query_i.sb;
-  assign hold_in_place_o = !insert_fresh && (hold_insert_nb_o ?
-      placed_nb[hold_insert_mshr_i][hold_insert_query_i.line] :
-      placed_own[hold_insert_mshr_i][hold_insert_query_i.line]);
+  assign look_nb_sb = {op_q[hold_look_mshr_i].nb_tag, op_q[hold_look_mshr_i].set};
+  assign hold_look_nb_o = op_q[hold_look_mshr_i].kind == OP_RELOCATE &&
+      look_nb_sb == hold_look_i.sb;
+  assign hold_in_place_o = hold_look_nb_o ? placed_nb[hold_look_mshr_i][hold_look_i.line] :
+      placed_own[hold_look_mshr_i][hold_look_i.line];
 
   // A held request names a line that its operation moves, so it is placed or waits for op_ready
-  logic insert_pending;
+  logic look_pending;
 
   always_comb begin
-    if (hold_insert_nb_o) begin
-      insert_pending = op_q[hold_insert_mshr_i].nb_present[hold_insert_query_i.line];
+    if (hold_look_nb_o) begin
+      look_pending = op_q[hold_look_mshr_i].nb_present[hold_look_i.line];
     end else begin
-      insert_pending = {op_q[hold_insert_mshr_i].tag, op_q[hold_insert_mshr_i].set} ==
-          hold_insert_query_i.sb && op_q[hold_insert_mshr_i].present[hold_insert_query_i.line] &&
-          (op_q[hold_insert_mshr_i].kind == OP_FILL ||
-           hold_insert_query_i.line >= op_q[hold_insert_mshr_i].line);
+      look_pending = {op_q[hold_look_mshr_i].tag, op_q[hold_look_mshr_i].set} == hold_look_i.sb &&
+          op_q[hold_look_mshr_i].present[hold_look_i.line] &&
+          (op_q[hold_look_mshr_i].kind == OP_FILL ||
+           hold_look_i.line >= op_q[hold_look_mshr_i].line);
     end
   end
 
@@ -421,7 +418,7 @@ module plc_miss_engine
   `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
   `PLC_ASSERT(a_chained_ready, (chained_q & busy_q & ~op_ready_q) == '0)
   `PLC_ASSERT(a_retire_chained, (retire & ~(chained_q | chain_done)) == '0)
-  `PLC_ASSERT(a_insert_pending, hold_insert_i && !insert_fresh |-> insert_pending)
+  `PLC_ASSERT(a_look_pending, hold_look_valid_i |-> busy_q[hold_look_mshr_i] && look_pending)
   `PLC_ASSERT(a_move_rd_data, move_rd_en_i |-> !move_wr_en_i || move_wr_idx_i != move_rd_idx_i)
 
 endmodule

@@ -209,8 +209,10 @@ module plc_slice
   // Miss handling wiring
   logic hold_insert;
   logic [MSHR_W-1:0] hold_insert_mshr;
-  cam_query_t hold_insert_query;
-  logic hold_insert_nb;
+  logic hold_look_valid;
+  logic [MSHR_W-1:0] hold_look_mshr;
+  cam_query_t hold_look;
+  logic hold_look_nb;
   logic hold_in_place;
   logic place_valid;
   logic [MSHR_W-1:0] place_mshr;
@@ -496,8 +498,10 @@ module plc_slice
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
-      .hold_insert_query_i(hold_insert_query),
-      .hold_insert_nb_o   (hold_insert_nb),
+      .hold_look_valid_i  (hold_look_valid),
+      .hold_look_mshr_i   (hold_look_mshr),
+      .hold_look_i        (hold_look),
+      .hold_look_nb_o     (hold_look_nb),
       .hold_in_place_o    (hold_in_place),
       .place_valid_o      (place_valid),
       .place_mshr_o       (place_mshr),
@@ -567,8 +571,10 @@ module plc_slice
       .op_ready_i    (op_ready),
       .insert_o      (hold_insert),
       .insert_mshr_o (hold_insert_mshr),
-      .insert_query_o(hold_insert_query),
-      .insert_nb_i   (hold_insert_nb),
+      .look_valid_o  (hold_look_valid),
+      .look_mshr_o   (hold_look_mshr),
+      .look_o        (hold_look),
+      .look_nb_i     (hold_look_nb),
       .in_place_i    (hold_in_place),
       .place_valid_i (place_valid),
       .place_mshr_i  (place_mshr),

@@ -13,8 +13,10 @@ module tb;
   logic [MSHRS-1:0] op_ready;
   logic insert;
   logic [MSHR_W-1:0] insert_mshr;
-  cam_query_t insert_query;
-  logic insert_nb;
+  logic look_valid;
+  logic [MSHR_W-1:0] look_mshr;
+  cam_query_t look;
+  logic look_nb;
   logic in_place;
   logic place_valid;
   logic [MSHR_W-1:0] place_mshr;
@@ -58,8 +60,10 @@ module tb;
       .op_ready_i    (op_ready),
       .insert_o      (insert),
       .insert_mshr_o (insert_mshr),
-      .insert_query_o(insert_query),
-      .insert_nb_i   (insert_nb),
+      .look_valid_o  (look_valid),
+      .look_mshr_o   (look_mshr),
+      .look_o        (look),
+      .look_nb_i     (look_nb),
       .in_place_i    (in_place),
       .place_valid_i (place_valid),
       .place_mshr_i  (place_mshr),
@@ -80,9 +84,10 @@ module tb;
   // A failure that the miss engine reports only at release
   assign check_failed = late_of[seq_of(near_req)];
 
-  // Answer the insert look-up from the placed lines, with this cycle's report included
-  assign insert_nb = nb_of[seq_of(hold_req.req)];
-  assign in_place = placed[hold_req.mshr][insert_nb][hold_req.line];
+  // Answer the look-up of a new entry from the placed lines, with this cycle's report
+  // included. Bit 0 of the super-block tells a neighbour line.
+  assign look_nb = look.sb[0];
+  assign in_place = placed[look_mshr][look_nb][look.line];
 
   // A request is named by a sequence number carried in its set and slot fields
   typedef struct {
@@ -91,6 +96,7 @@ module tb;
     bit nb;
     int unsigned line;
     bit placed;
+    bit look;
   } entry_t;
 
   entry_t pool[$];
@@ -134,6 +140,7 @@ module tb;
     late_of[seq] = $urandom_range(99) < 10;
     line_of[seq] = hold_req.line;
     nb_of[seq] = $urandom_range(99) < 30;
+    hold_req.sb[0] = nb_of[seq];
   endtask
 
   // Report a line in place, mostly one that a waiting request needs
@@ -204,6 +211,7 @@ module tb;
     late_of[seq] = 1'b0;
     line_of[seq] = LINE_W'(line);
     nb_of[seq] = nb;
+    hold_req.sb[0] = nb;
     hold_valid = 1'b1;
     #1;
     check(hold_ready, $sformatf("directed request %0d not taken", seq));
@@ -375,6 +383,23 @@ module tb;
       ready_snapshot = op_ready;
       if (place_valid) apply_place();
 
+      // The entry inserted last cycle takes its line state now
+      begin
+        int at;
+        at = -1;
+        foreach (pool[i]) if (pool[i].look) at = i;
+        check(look_valid == (at >= 0), $sformatf(
+              "look-up valid %0d, expected %0d", look_valid, at >= 0));
+        if (at >= 0) begin
+          check(
+              32'(look_mshr) == pool[at].mshr && 32'(look.line) == pool[at].line &&
+                  look_nb == pool[at].nb,
+              $sformatf("look-up names the wrong line for %0d", pool[at].seq));
+          pool[at].placed = pool[at].placed || in_place;
+          pool[at].look   = 1'b0;
+        end
+      end
+
       // Insert bookkeeping
       check(insert == (hold_valid && hold_ready), "insert_o does not match the handshake");
       if (!hold_ready) full_cycles++;
@@ -385,9 +410,8 @@ module tb;
         entry.mshr = 32'(hold_req.mshr);
         entry.nb = nb_of[entry.seq];
         entry.line = 32'(hold_req.line);
-        entry.placed = in_place;
-        check(insert_query.sb == hold_req.sb && insert_query.line == hold_req.line,
-              "insert_query_o does not name the inserted line");
+        entry.placed = 1'b0;
+        entry.look = 1'b1;
         pool.push_back(entry);
         fifo[entry.mshr][entry.nb][entry.line].push_back(entry.seq);
         outstanding[entry.mshr]++;
