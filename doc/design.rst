@@ -163,10 +163,10 @@ below are the ones the units rely on.
 #. The miss engine reports a placed line one cycle after the near scheduler takes its
    write. The report sets a bit in one of two line vectors of the MSHR, one for its own
    super-block and one for the relocated neighbor, which are cleared at allocation. The
-   hold queue marks the waiting entries that match the report. An entry inserted later
-   takes its bit from the vectors, and it is an entry of the neighbor when its
-   super-block matches the neighbor tag of a relocation. An entry inserted together with
-   the allocation of its MSHR starts as an own line that is not in place.
+   hold queue marks the waiting entries that match the report. A new entry reads the
+   vectors one cycle after its insert, when they already hold the report of that cycle,
+   and it is an entry of the neighbor when its super-block matches the neighbor tag of a
+   relocation. The look-up is registered to keep the insert path short.
 #. An MSHR can retire after a younger request has found it at the stage 3 lookup and
    before that request reaches stage 4. Stage 4 then sends the request to the near
    scheduler as a hit, because its line is already in place. Retirement is not delayed
