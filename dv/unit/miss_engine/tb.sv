@@ -23,7 +23,10 @@ module tb;
   logic hold_insert;
   logic [MSHR_W-1:0] hold_insert_mshr;
   cam_query_t hold_insert_query;
-  logic hold_insert_nb;
+  logic hold_look_valid;
+  logic [MSHR_W-1:0] hold_look_mshr;
+  cam_query_t hold_look;
+  logic hold_look_nb;
   logic hold_in_place;
   logic place_valid;
   logic [MSHR_W-1:0] place_mshr;
@@ -93,8 +96,10 @@ module tb;
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
-      .hold_insert_query_i(hold_insert_query),
-      .hold_insert_nb_o   (hold_insert_nb),
+      .hold_look_valid_i  (hold_look_valid),
+      .hold_look_mshr_i   (hold_look_mshr),
+      .hold_look_i        (hold_look),
+      .hold_look_nb_o     (hold_look_nb),
       .hold_in_place_o    (hold_in_place),
       .place_valid_o      (place_valid),
       .place_mshr_o       (place_mshr),
@@ -495,6 +500,9 @@ module tb;
     pend_left = 0;
     exp_place = 1'b0;
     hold_insert_query = '0;
+    hold_look_valid = 1'b0;
+    hold_look_mshr = '0;
+    hold_look = '0;
     mshr_valid = 1'b0;
     mshr_alloc = '0;
     cam_query_valid = 1'b0;
@@ -539,6 +547,11 @@ module tb;
     while (retired < TARGET_OPS && now < MAX_CYCLES) begin
       @(negedge clk);
       now++;
+
+      // Look up the line of last cycle's insert, as the hold queue does
+      hold_look_valid = hold_insert;
+      hold_look_mshr = hold_insert_mshr;
+      hold_look = hold_insert_query;
       alloc_pct = ((now / 3000) % 3 == 0) ? 60 : ((now / 3000) % 3 == 1) ? 15 : 5;
 
       // Move-buffer read data from the previous cycle
@@ -765,29 +778,26 @@ module tb;
       end
       exp_place = 1'b0;
 
-      // The insert look-up answers from the lines reported so far
-      if (hold_insert && mshr_valid && mshr_ready && hold_insert_mshr == mshr_alloc_idx) begin
-        check(!hold_insert_nb && !hold_in_place, "a request held with its allocation looks placed");
-      end else if (hold_insert && live[hold_insert_mshr]) begin
+      // The look-up of last cycle's insert answers from the lines reported so far
+      if (hold_look_valid) begin
         mshr_model x;
         bit nb;
-        x  = mm[hold_insert_mshr];
-        nb = hold_insert_query.sb != sb_of(x.op.tag, x.op.set);
-        check(hold_insert_nb == nb, $sformatf(
-              "insert on MSHR %0d named neighbour %0d, expected %0d",
-              hold_insert_mshr,
-              hold_insert_nb,
+        check(live[hold_look_mshr], $sformatf("look-up on free MSHR %0d", hold_look_mshr));
+        x  = mm[hold_look_mshr];
+        nb = hold_look.sb != sb_of(x.op.tag, x.op.set);
+        check(hold_look_nb == nb, $sformatf(
+              "look-up on MSHR %0d named neighbour %0d, expected %0d",
+              hold_look_mshr,
+              hold_look_nb,
               nb
               ));
-        check(
-            hold_in_place == (nb ? x.placed_nb[hold_insert_query.line] :
-                                x.placed_own[hold_insert_query.line]),
-            $sformatf(
-            "insert on MSHR %0d line %0d in place %0d",
-            hold_insert_mshr,
-            hold_insert_query.line,
-            hold_in_place
-            ));
+        check(hold_in_place == (nb ? x.placed_nb[hold_look.line] : x.placed_own[hold_look.line]),
+              $sformatf(
+              "look-up on MSHR %0d line %0d in place %0d",
+              hold_look_mshr,
+              hold_look.line,
+              hold_in_place
+              ));
         if (hold_in_place) placed_inserts++;
         if (nb) nb_inserts++;
       end
@@ -939,9 +949,12 @@ module tb;
 
       // Hold bookkeeping
       if (hold_insert && live[hold_insert_mshr]) begin
+        bit nb;
+        nb = hold_insert_query.sb !=
+            sb_of(mm[hold_insert_mshr].op.tag, mm[hold_insert_mshr].op.set);
         mm[hold_insert_mshr].held++;
         mm[hold_insert_mshr].held_keys.push_back(
-            hold_insert_nb ? SB_LINES + hold_insert_query.line : hold_insert_query.line);
+            nb ? SB_LINES + hold_insert_query.line : hold_insert_query.line);
       end
       if (hold_release) mm[hold_release_mshr].held--;
 
