@@ -157,9 +157,9 @@ below are the ones the units rely on.
    released at ``op_ready``. This covers the demanded line of a full write and a line
    whose far read failed, whose requests are then answered SLVERR. The hold queue
    releases the oldest eligible request, so the requests of one line of one MSHR leave in
-   decision order. A report of one MSHR never releases a request held on another, and two
-   operations that move one line release their requests in decision order through the
-   set chain (rule 8).
+   decision order. A report of one MSHR never releases a request held on another. When
+   two operations move one line, the younger one hands its writes only after the older
+   one has released its held requests, so their requests leave in decision order.
 #. The miss engine reports a placed line one cycle after the near scheduler takes its
    write. The report sets a bit in one of two line vectors of the MSHR, one for its own
    super-block and one for the relocated neighbor, which are cleared at allocation. The
