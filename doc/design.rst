@@ -153,11 +153,11 @@ below are the ones the units rely on.
    slot, which is the fill write of a fetched line, the shift write of a line above the
    demanded line or the relocation write of a neighbor line. The near scheduler keeps the
    request behind that write because both touch the same slot, and no later step of the
-   operation touches that slot again. A line that no write of the operation places is
-   released at ``op_ready``. This covers the demanded line of a full write and a line
-   whose far read failed, whose requests are then answered SLVERR. The hold queue
-   releases the oldest eligible request, so the requests of one line of one MSHR leave in
-   decision order. A report of one MSHR never releases a request held on another. When
+   operation touches that slot again. The requests of a line that no write of the
+   operation places are released at ``op_ready``. These are the demanded line of a full
+   write and a line whose far read failed, and the requests of a failed line are answered
+   SLVERR except a full write. The hold queue releases the oldest eligible request, so
+   the requests of one line of one MSHR leave in decision order. A report of one MSHR never releases a request held on another. When
    two operations move one line, the younger one hands its writes only after the older
    one has released its held requests, so their requests leave in decision order.
 #. The miss engine reports a placed line one cycle after the near scheduler takes its
