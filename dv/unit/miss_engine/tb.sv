@@ -253,6 +253,7 @@ module tb;
   int unsigned exp_line;
   int unsigned places = 0;
   int unsigned nb_places = 0;
+  int unsigned shared_places = 0;
   int unsigned early_releases = 0;
   int unsigned placed_inserts = 0;
   int unsigned nb_inserts = 0;
@@ -775,6 +776,19 @@ module tb;
         end
         places++;
         if (exp_nb) nb_places++;
+
+        // Count reports on a line that another live operation also moves
+        if (live[exp_mshr]) begin
+          logic [SB_ADDR_W-1:0] sb;
+          sb = exp_nb ? sb_of(mm[exp_mshr].op.nb_tag, mm[exp_mshr].op.set) :
+              sb_of(mm[exp_mshr].op.tag, mm[exp_mshr].op.set);
+          for (int unsigned o = 0; o < MSHRS; o++) begin
+            if (o != exp_mshr && live[o] && pending(mm[o], sb, exp_line)) begin
+              shared_places++;
+              break;
+            end
+          end
+        end
       end
       exp_place = 1'b0;
 
@@ -1120,17 +1134,18 @@ module tb;
           failed_hits
           ));
     check(wb_waits > 20, "too few MSHRs waited on a write-back group");
-    check(
-        places > 1000 && nb_places > 100 && early_releases > 100 && placed_inserts > 20 &&
-            nb_inserts > 50,
-        $sformatf(
-        "too few line reports: %0d lines, %0d neighbour lines, %0d early releases, %0d placed inserts, %0d neighbour inserts",
-        places,
-        nb_places,
-        early_releases,
-        placed_inserts,
-        nb_inserts
-        ));
+    check(places > 1000 && nb_places > 100 && shared_places > 100, $sformatf(
+          "too few line reports: %0d lines, %0d neighbour lines, %0d on shared lines",
+          places,
+          nb_places,
+          shared_places
+          ));
+    check(early_releases > 100 && placed_inserts > 20 && nb_inserts > 50, $sformatf(
+          "too few early releases (%0d), placed look-ups (%0d) or neighbour look-ups (%0d)",
+          early_releases,
+          placed_inserts,
+          nb_inserts
+          ));
     check(min_free + 2 * SB_LINES < FRB_ENTRIES,
           "the FRB never came within two super-blocks of full");
     $display("miss_engine: %0d fills, %0d grows, %0d relocations, %0d neighbour evictions",
@@ -1142,8 +1157,9 @@ module tb;
     $display("miss_engine: %0d fill errors, %0d records, %0d repairs, %0d failed CAM answers",
              fill_errors, records, repairs, failed_hits);
     $display(
-        "miss_engine: %0d lines reported in place (%0d neighbour), %0d released before op_ready",
-        places, nb_places, early_releases);
+        "miss_engine: %0d lines reported in place, %0d neighbour, %0d also moved by another MSHR",
+        places, nb_places, shared_places);
+    $display("miss_engine: %0d requests released before op_ready", early_releases);
     $display("miss_engine: %0d requests held on a placed line, %0d on a neighbour line",
              placed_inserts, nb_inserts);
     $display("%0d passed, %0d failed", passed, failed);
