@@ -16,6 +16,15 @@ module plc_miss_engine
     output cam_result_t                  cam_result_o,
     input  logic                         hold_insert_i,
     input  logic        [    MSHR_W-1:0] hold_insert_mshr_i,
+    input  logic                         hold_look_valid_i,
+    input  logic        [    MSHR_W-1:0] hold_look_mshr_i,
+    input  cam_query_t                   hold_look_i,
+    output logic                         hold_look_nb_o,
+    output logic                         hold_in_place_o,
+    output logic                         place_valid_o,
+    output logic        [    MSHR_W-1:0] place_mshr_o,
+    output logic                         place_nb_o,
+    output logic        [    LINE_W-1:0] place_line_o,
     input  logic                         hold_release_i,
     input  logic        [    MSHR_W-1:0] hold_release_mshr_i,
     input  cam_query_t                   hold_check_i,
@@ -227,6 +236,8 @@ module plc_miss_engine
   logic [MSHR_W-1:0] cand_mshr;
   logic [FRB_IDX_W-1:0] cand_frb;
   logic [SLOT_W-1:0] cand_slot;
+  logic [LINE_W-1:0] cand_line;
+  logic cand_error;
   logic cand_take;
 
   plc_mshr_fill u_fill (
@@ -241,12 +252,16 @@ module plc_miss_engine
       .cand_valid_o    (cand_valid),
       .cand_mshr_o     (cand_mshr),
       .cand_frb_o      (cand_frb),
-      .cand_slot_o     (cand_slot)
+      .cand_slot_o     (cand_slot),
+      .cand_line_o     (cand_line),
+      .cand_error_o    (cand_error)
   );
 
   // Hand near operations
   logic [MSHRS-1:0] go;
   logic [MSHRS-1:0] near_idle;
+  line_vec_t [MSHRS-1:0] placed_own;
+  line_vec_t [MSHRS-1:0] placed_nb;
 
   assign go = chain_mshr_go_i & busy_q;
 
@@ -267,6 +282,8 @@ module plc_miss_engine
       .cand_mshr_i  (cand_mshr),
       .cand_frb_i   (cand_frb),
       .cand_slot_i  (cand_slot),
+      .cand_line_i  (cand_line),
+      .cand_error_i (cand_error),
       .cand_take_o  (cand_take),
       .fill_ok_o    (fill_ok),
       .idle_o       (near_idle),
@@ -276,7 +293,13 @@ module plc_miss_engine
       .move_rd_idx_i(move_rd_idx_i),
       .near_valid_o (near_valid_o),
       .near_req_o   (near_req_o),
-      .near_ready_i (near_ready_i)
+      .near_ready_i (near_ready_i),
+      .placed_own_o (placed_own),
+      .placed_nb_o  (placed_nb),
+      .place_valid_o(place_valid_o),
+      .place_mshr_o (place_mshr_o),
+      .place_nb_o   (place_nb_o),
+      .place_line_o (place_line_o)
   );
 
   // Store moved lines
@@ -305,6 +328,29 @@ module plc_miss_engine
             (HOLD_IDX_W + 1)'(hold_insert_i && hold_insert_mshr_i == MSHR_W'(m)) -
             (HOLD_IDX_W + 1)'(hold_release_i && hold_release_mshr_i == MSHR_W'(m));
       end
+    end
+  end
+
+  // Look up whether the line of a new held request is already in place
+  logic [SB_ADDR_W-1:0] look_nb_sb;
+
+  assign look_nb_sb = {op_q[hold_look_mshr_i].nb_tag, op_q[hold_look_mshr_i].set};
+  assign hold_look_nb_o = op_q[hold_look_mshr_i].kind == OP_RELOCATE &&
+      look_nb_sb == hold_look_i.sb;
+  assign hold_in_place_o = hold_look_nb_o ? placed_nb[hold_look_mshr_i][hold_look_i.line] :
+      placed_own[hold_look_mshr_i][hold_look_i.line];
+
+  // A held request names a line that its operation moves, so it is placed or waits for op_ready
+  logic look_pending;
+
+  always_comb begin
+    if (hold_look_nb_o) begin
+      look_pending = op_q[hold_look_mshr_i].nb_present[hold_look_i.line];
+    end else begin
+      look_pending = {op_q[hold_look_mshr_i].tag, op_q[hold_look_mshr_i].set} == hold_look_i.sb &&
+          op_q[hold_look_mshr_i].present[hold_look_i.line] &&
+          (op_q[hold_look_mshr_i].kind == OP_FILL ||
+           hold_look_i.line >= op_q[hold_look_mshr_i].line);
     end
   end
 
@@ -372,6 +418,7 @@ module plc_miss_engine
   `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
   `PLC_ASSERT(a_chained_ready, (chained_q & busy_q & ~op_ready_q) == '0)
   `PLC_ASSERT(a_retire_chained, (retire & ~(chained_q | chain_done)) == '0)
+  `PLC_ASSERT(a_look_pending, hold_look_valid_i |-> busy_q[hold_look_mshr_i] && look_pending)
   `PLC_ASSERT(a_move_rd_data, move_rd_en_i |-> !move_wr_en_i || move_wr_idx_i != move_rd_idx_i)
 
 endmodule
