@@ -44,6 +44,11 @@ module plc_resp_sched
     input logic [    DATA_W-1:0] rbuf_wr_data_i,
     input logic                  rbuf_wr_err_i,
 
+    // Lines copied to attached reads, in cycles without near R data
+    input logic                  copy_wr_en_i,
+    input logic [RBUF_IDX_W-1:0] copy_wr_idx_i,
+    input logic [    DATA_W-1:0] copy_wr_data_i,
+
     input logic                 wr_ack_valid_i,
     input logic [WDB_IDX_W-1:0] wr_ack_idx_i,
     input logic                 wr_ack_err_i,
@@ -63,6 +68,17 @@ module plc_resp_sched
     logic [1:0]            resp;
     logic                  last;
   } r_beat_t;
+
+  // Merge the two writers of the response buffer
+  logic                  rbuf_wr_en;
+  logic [RBUF_IDX_W-1:0] rbuf_wr_idx;
+  logic [    DATA_W-1:0] rbuf_wr_data;
+  logic                  rbuf_wr_err;
+
+  assign rbuf_wr_en   = rbuf_wr_en_i || copy_wr_en_i;
+  assign rbuf_wr_idx  = rbuf_wr_en_i ? rbuf_wr_idx_i : copy_wr_idx_i;
+  assign rbuf_wr_data = rbuf_wr_en_i ? rbuf_wr_data_i : copy_wr_data_i;
+  assign rbuf_wr_err  = rbuf_wr_en_i && rbuf_wr_err_i;
 
   // Split failed answers into reads and writes
   logic [RBUF_ENTRIES-1:0] rd_failed;
@@ -96,7 +112,7 @@ module plc_resp_sched
         rd_void_q[rd_alloc_idx_i] <= rd_alloc_err_i;
         rd_len_q[rd_alloc_idx_i] <= rd_alloc_len_i;
       end
-      if (rbuf_wr_en_i) rd_error_q[rbuf_wr_idx_i] <= rbuf_wr_err_i;
+      if (rbuf_wr_en) rd_error_q[rbuf_wr_idx] <= rbuf_wr_err;
       for (int i = 0; i < RBUF_ENTRIES; i++) begin
         if (rd_failed[i]) begin
           rd_error_q[i] <= 1'b1;
@@ -117,7 +133,7 @@ module plc_resp_sched
 
   always_comb begin
     rd_set_ready = rd_failed;
-    if (rbuf_wr_en_i) rd_set_ready[rbuf_wr_idx_i] = 1'b1;
+    if (rbuf_wr_en) rd_set_ready[rbuf_wr_idx] = 1'b1;
   end
 
   plc_resp_order #(
@@ -168,7 +184,7 @@ module plc_resp_sched
   logic [           7:0] pick_len;
 
   assign credit = 32'(r_occ_q) + 32'(inflight_q) < R_SLOTS;
-  assign bypass = rbuf_wr_en_i && rd_head[rbuf_wr_idx_i] && !inflight_q && !burst_q &&
+  assign bypass = rbuf_wr_en && rd_head[rbuf_wr_idx] && !inflight_q && !burst_q &&
                   !rd_pick_valid && r_occ_q < OCC_W'(R_SLOTS);
   assign burst_beat = burst_q && credit;
   assign pick = !bypass && !burst_q && rd_pick_valid && credit;
@@ -177,7 +193,7 @@ module plc_resp_sched
   assign pick_len = rd_len_q[rd_pick_idx];
 
   assign rd_issue = bypass || pick;
-  assign rd_issue_idx = bypass ? rbuf_wr_idx_i : rd_pick_idx;
+  assign rd_issue_idx = bypass ? rbuf_wr_idx : rd_pick_idx;
 
   // Response buffer
   logic [DATA_W-1:0] rbuf_rd_data;
@@ -187,9 +203,9 @@ module plc_resp_sched
       .DEPTH(RBUF_ENTRIES)
   ) u_rbuf (
       .clk_i    (clk_i),
-      .wr_en_i  (rbuf_wr_en_i),
-      .wr_addr_i(rbuf_wr_idx_i),
-      .wr_data_i(rbuf_wr_data_i),
+      .wr_en_i  (rbuf_wr_en),
+      .wr_addr_i(rbuf_wr_idx),
+      .wr_data_i(rbuf_wr_data),
       .rd_en_i  (pick && !pick_void),
       .rd_addr_i(rd_pick_idx),
       .rd_data_o(rbuf_rd_data)
@@ -247,10 +263,10 @@ module plc_resp_sched
     r_push_beat.resp = inflight_resp_q;
     r_push_beat.last = inflight_last_q;
     if (bypass) begin
-      r_push_beat.idx  = rbuf_wr_idx_i;
-      r_push_beat.id   = rd_entry_id[rbuf_wr_idx_i];
-      r_push_beat.data = rbuf_wr_data_i;
-      r_push_beat.resp = rbuf_wr_err_i ? RESP_SLVERR : RESP_OKAY;
+      r_push_beat.idx  = rbuf_wr_idx;
+      r_push_beat.id   = rd_entry_id[rbuf_wr_idx];
+      r_push_beat.data = rbuf_wr_data;
+      r_push_beat.resp = rbuf_wr_err ? RESP_SLVERR : RESP_OKAY;
       r_push_beat.last = 1'b1;
     end
   end
@@ -394,11 +410,12 @@ module plc_resp_sched
   `PLC_ASSERT(a_r_queue_bound, 32'(r_occ_q) <= R_SLOTS)
   `PLC_ASSERT(a_r_queue_overflow, !(r_push && !r_pop && 32'(r_occ_q) == R_SLOTS))
   `PLC_ASSERT(a_r_sources, !(inflight_q && bypass))
-  `PLC_ASSERT(a_rbuf_legal_only, rbuf_wr_en_i |-> !rd_illegal_q[rbuf_wr_idx_i])
+  `PLC_ASSERT(a_rbuf_one_writer, !(rbuf_wr_en_i && copy_wr_en_i))
+  `PLC_ASSERT(a_rbuf_legal_only, rbuf_wr_en |-> !rd_illegal_q[rbuf_wr_idx])
   `PLC_ASSERT(a_ack_legal_only, wr_ack_valid_i |-> !wr_error_q[wr_ack_idx_i])
   `PLC_ASSERT(
       a_failed_apart,
-      !(rbuf_wr_en_i && rd_failed[rbuf_wr_idx_i]) && !(wr_ack_valid_i && wr_failed[wr_ack_idx_i]))
+      !(rbuf_wr_en && rd_failed[rbuf_wr_idx]) && !(wr_ack_valid_i && wr_failed[wr_ack_idx_i]))
   `PLC_ASSERT(a_failed_legal, (rd_failed & rd_illegal_q) == '0)
   `PLC_ASSERT(a_drain_illegal_only,
               wr_drained_i && !wr_ready_at_alloc |-> wr_error_q[wr_drained_idx_i])

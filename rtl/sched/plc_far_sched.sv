@@ -55,6 +55,13 @@ module plc_far_sched
     input  logic        [FRB_IDX_W-1:0] frb_rd_idx_i,
     output logic        [   DATA_W-1:0] frb_rd_data_o,
 
+    // Copies to attached reads
+    input  logic                        pin_valid_i,
+    input  logic        [FRB_IDX_W-1:0] pin_idx_i,
+    input  logic                        attach_rd_en_i,
+    input  logic        [FRB_IDX_W-1:0] attach_rd_idx_i,
+    input  logic                        attach_rd_last_i,
+
     // Far writes
     input  logic                        wr_valid_i,
     input  far_wr_req_t                 wr_req_i,
@@ -100,6 +107,35 @@ module plc_far_sched
 
   assign m_far_rready_o = resp_ready_q;
   assign m_far_bready_o = resp_ready_q;
+
+  // Free an entry once the near fill and every copy have read it
+  // A pinned entry still has copies to make. Whichever of the near read and the last copy
+  // read comes second frees it.
+  logic [FRB_ENTRIES-1:0] frb_pin_q;
+  logic [FRB_ENTRIES-1:0] frb_near_done_q;
+  logic near_pinned;
+  logic frb_free_en;
+  logic [FRB_IDX_W-1:0] frb_free_idx;
+
+  assign near_pinned = frb_pin_q[frb_rd_idx_i] || (pin_valid_i && pin_idx_i == frb_rd_idx_i);
+  assign frb_free_en = (frb_rd_en_i && !near_pinned) ||
+      (attach_rd_en_i && attach_rd_last_i && frb_near_done_q[attach_rd_idx_i]);
+  assign frb_free_idx = frb_rd_en_i ? frb_rd_idx_i : attach_rd_idx_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frb_pin_q <= '0;
+      frb_near_done_q <= '0;
+    end else begin
+      if (pin_valid_i) frb_pin_q[pin_idx_i] <= 1'b1;
+      if (frb_rd_en_i && near_pinned) frb_near_done_q[frb_rd_idx_i] <= 1'b1;
+      if (attach_rd_en_i && attach_rd_last_i) frb_pin_q[attach_rd_idx_i] <= 1'b0;
+      if (frb_free_en) begin
+        frb_pin_q[frb_free_idx] <= 1'b0;
+        frb_near_done_q[frb_free_idx] <= 1'b0;
+      end
+    end
+  end
 
   // FRB free list
   logic [FRB_ENTRIES-1:0] frb_busy_q;
@@ -149,10 +185,10 @@ module plc_far_sched
     end else begin
       pick_q <= rd_take ? take_id : keep_id;
       pick_ok_q <= rd_take ? take_ok : keep_ok;
-      free_count_q <= free_count_q - (FRB_IDX_W + 1)'(rd_take) + (FRB_IDX_W + 1)'(frb_rd_en_i);
+      free_count_q <= free_count_q - (FRB_IDX_W + 1)'(rd_take) + (FRB_IDX_W + 1)'(frb_free_en);
       for (int i = 0; i < FRB_ENTRIES; i++) begin
         if (rd_take && pick_q == FRB_IDX_W'(i)) frb_busy_q[i] <= 1'b1;
-        else if (frb_rd_en_i && frb_rd_idx_i == FRB_IDX_W'(i)) frb_busy_q[i] <= 1'b0;
+        else if (frb_free_en && frb_free_idx == FRB_IDX_W'(i)) frb_busy_q[i] <= 1'b0;
       end
     end
   end
@@ -278,8 +314,8 @@ module plc_far_sched
       .wr_en_i  (frb_wr_en),
       .wr_addr_i(frb_wr_idx),
       .wr_data_i(frb_wr_data),
-      .rd_en_i  (frb_rd_en_i),
-      .rd_addr_i(frb_rd_idx_i),
+      .rd_en_i  (frb_rd_en_i || attach_rd_en_i),
+      .rd_addr_i(frb_rd_en_i ? frb_rd_idx_i : attach_rd_idx_i),
       .rd_data_o(frb_rd_data_o)
   );
 
@@ -428,6 +464,12 @@ module plc_far_sched
   `PLC_ASSERT(a_r_known_id,
               m_far_rvalid_i |-> m_far_rid_i < FAR_ID_W'(FRB_ENTRIES) && frb_busy_q[r_id])
   `PLC_ASSERT(a_frb_read_busy, frb_rd_en_i |-> frb_busy_q[frb_rd_idx_i])
+  `PLC_ASSERT(a_frb_one_reader, !(frb_rd_en_i && attach_rd_en_i))
+  `PLC_ASSERT(a_attach_read_pinned, attach_rd_en_i |-> frb_busy_q[attach_rd_idx_i] &&
+                                    frb_pin_q[attach_rd_idx_i])
+  `PLC_ASSERT(a_pin_busy, pin_valid_i |-> frb_busy_q[pin_idx_i] && !frb_pin_q[pin_idx_i] &&
+                          !frb_near_done_q[pin_idx_i])
+  `PLC_ASSERT(a_near_once, frb_rd_en_i |-> !frb_near_done_q[frb_rd_idx_i])
   `PLC_ASSERT(a_free_count, 32'(free_count_q) == FRB_ENTRIES - $countones(frb_busy_q))
   `PLC_ASSERT(a_r_single_beat, m_far_rvalid_i |-> m_far_rlast_i)
   `PLC_ASSERT(a_wdata_overflow, src_valid_q |-> w_count_q < 2'(WDATA_DEPTH) || w_pop)

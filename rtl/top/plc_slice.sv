@@ -245,10 +245,7 @@ module plc_slice
   logic move_rd_en;
   logic [MOVE_IDX_W-1:0] move_rd_idx;
   logic [DATA_W-1:0] move_rd_data;
-  // The per-MSHR busy vector is a debug aid with no consumer at this level
-  // verilator lint_off UNUSEDSIGNAL
   logic [MSHRS-1:0] mshr_busy;
-  // verilator lint_on UNUSEDSIGNAL
   logic far_forward;
   logic held_valid;
   near_req_t held_req;
@@ -273,6 +270,21 @@ module plc_slice
   logic hold_full_release;
   logic held_fail_valid;
   fail_resp_t held_fail;
+
+  // Attached read wiring
+  logic pass_valid;
+  hold_req_t pass_req;
+  logic pass_ready;
+  logic pin_valid;
+  logic [FRB_IDX_W-1:0] pin_idx;
+  logic attach_rd_en;
+  logic [FRB_IDX_W-1:0] attach_rd_idx;
+  logic attach_rd_last;
+  logic copy_wr_en;
+  logic [RBUF_IDX_W-1:0] copy_wr_idx;
+  logic [DATA_W-1:0] copy_wr_data;
+  logic attach_fail_valid;
+  fail_resp_t attach_fail;
 
   // Write-back wiring
   logic [GROUP_W-1:0] group_idx;
@@ -543,13 +555,44 @@ module plc_slice
       .far_forward_o      (far_forward)
   );
 
-  // Hold queue
-  plc_hold_queue u_hold_queue (
+  // Reads answered from the far read buffer
+  plc_attach u_attach (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .hold_valid_i  (hold_valid),
       .hold_req_i    (hold_req),
       .hold_ready_o  (hold_ready),
+      .pass_valid_o  (pass_valid),
+      .pass_req_o    (pass_req),
+      .pass_ready_i  (pass_ready),
+      .alloc_i       (mshr_valid && mshr_ready),
+      .alloc_idx_i   (mshr_alloc_idx),
+      .alloc_op_i    (mshr_alloc),
+      .busy_i        (mshr_busy),
+      .fill_valid_i  (far_fill_valid),
+      .fill_i        (far_fill),
+      .pin_valid_o   (pin_valid),
+      .pin_idx_o     (pin_idx),
+      .frb_busy_i    (frb_rd_en),
+      .frb_rd_en_o   (attach_rd_en),
+      .frb_rd_idx_o  (attach_rd_idx),
+      .frb_rd_last_o (attach_rd_last),
+      .frb_rd_data_i (frb_rd_data),
+      .rbuf_busy_i   (rbuf_wr_en),
+      .rbuf_wr_en_o  (copy_wr_en),
+      .rbuf_wr_idx_o (copy_wr_idx),
+      .rbuf_wr_data_o(copy_wr_data),
+      .fail_valid_o  (attach_fail_valid),
+      .fail_o        (attach_fail)
+  );
+
+  // Hold queue
+  plc_hold_queue u_hold_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .hold_valid_i  (pass_valid),
+      .hold_req_i    (pass_req),
+      .hold_ready_o  (pass_ready),
       .op_ready_i    (op_ready),
       .insert_o      (hold_insert),
       .insert_mshr_o (hold_insert_mshr),
@@ -746,6 +789,11 @@ module plc_slice
       .frb_rd_en_i    (frb_rd_en),
       .frb_rd_idx_i   (frb_rd_idx),
       .frb_rd_data_o  (frb_rd_data),
+      .pin_valid_i    (pin_valid),
+      .pin_idx_i      (pin_idx),
+      .attach_rd_en_i (attach_rd_en),
+      .attach_rd_idx_i(attach_rd_idx),
+      .attach_rd_last_i(attach_rd_last),
       .wr_valid_i     (far_wr_valid),
       .wr_req_i       (far_wr),
       .wr_ready_o     (far_wr_ready),
@@ -763,7 +811,9 @@ module plc_slice
   );
 
   // Upstream responses
-  plc_resp_sched u_resp_sched (
+  plc_resp_sched #(
+      .FAIL_PORTS(3)
+  ) u_resp_sched (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .s_axi_bid_o     (s_axi_bid_o),
@@ -795,11 +845,14 @@ module plc_slice
       .rbuf_wr_idx_i   (rbuf_wr_idx),
       .rbuf_wr_data_i  (rbuf_wr_data),
       .rbuf_wr_err_i   (rbuf_wr_err),
+      .copy_wr_en_i    (copy_wr_en),
+      .copy_wr_idx_i   (copy_wr_idx),
+      .copy_wr_data_i  (copy_wr_data),
       .wr_ack_valid_i  (wr_ack_valid),
       .wr_ack_idx_i    (wr_ack_idx),
       .wr_ack_err_i    (wr_ack_err),
-      .fail_valid_i    ({held_fail_valid, s4_fail_valid}),
-      .fail_i          ({held_fail, s4_fail})
+      .fail_valid_i    ({attach_fail_valid, held_fail_valid, s4_fail_valid}),
+      .fail_i          ({attach_fail, held_fail, s4_fail})
   );
 
   // Registers
