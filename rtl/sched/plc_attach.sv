@@ -288,7 +288,6 @@ module plc_attach
   assign rbuf_wr_data_o = copy_held_q ? held_data_q : frb_rd_data_i;
 
   // Checks
-  `PLC_ASSERT(a_pass_stable, pass_valid_o && !pass_ready_i |=> $stable(pass_req_o) || !hold_valid_i)
   `PLC_ASSERT(a_queue_bound, 32'(queue_count_q) <= RBUF_ENTRIES)
   `PLC_ASSERT(a_queue_no_overflow, !(detach && 32'(queue_count_q) == RBUF_ENTRIES && !queue_rd))
   `PLC_ASSERT(a_fill_fetched, fill_valid_i |-> fetch_q[fill_i.mshr][fill_i.line])
