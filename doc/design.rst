@@ -84,6 +84,11 @@ Units
        evict neighbor), and the hazard CAM with two entries per MSHR. Issues far reads,
        hands moves and fills to the near scheduler and raises ``op_ready``. Tracks failed
        far reads and keeps one repair record per MSHR.
+   * - Attached reads
+     - ``plc_attach``
+     - Takes the reads held on a line that their MSHR fetches and answers them from the
+       far read buffer when the line arrives. Passes every other held request to the
+       hold queue.
    * - Hold queue
      - ``plc_hold_queue``
      - 32 requests waiting for their line. Releases one per cycle, oldest first, among
@@ -171,10 +176,14 @@ below are the ones the units rely on.
    one before. The write-back engine enforces this itself, so an MSHR never waits for a
    write-back, also when it issues no far read (a full write with a one-line footprint).
 #. Every read answers through the response buffer entry reserved at its acceptance. A
-   held read is released to the near scheduler after its fill has been handed, and a far
-   read buffer entry is freed when the near scheduler writes it into the row. Held reads
-   are not answered from the far read buffer, so a held read waits for the whole fill.
-   No far read buffer entry or MSHR waits for the upstream RREADY.
+   held read on a line that its MSHR fetches is attached to that line until the line
+   arrives or a write is held on it. When the far fill arrives, every attached read gets
+   a copy of the line from the far read buffer, or SLVERR if the far read failed, without
+   waiting for the rest of the fill. Any other held request, including a held write and
+   every request on the line after it, is released to the near scheduler in decision
+   order after its fill has been handed. A far read buffer entry is freed once both the
+   near fill write and the last copy have read it. No far read buffer entry or MSHR waits
+   for the upstream RREADY.
 #. A write is acknowledged when its near write returns its B.
 
 Near port batching
@@ -313,6 +322,53 @@ fill is reported to the miss engine in the next cycle exactly like an R beat wit
 The pin is removed when the copy reads the write-back buffer, and an entry is freed by its
 far B or by the last copy from it, whichever comes later.
 
+Attached reads
+==============
+
+``plc_attach`` sits between the hold output of stage 4 and the hold queue. It attaches
+a held read when the youngest MSHR that moves the line fetches it from far memory for
+the read's own super-block, the line has not arrived, no write has been held on the
+line since the MSHR was allocated, and the read is not marked failed. The demanded read
+of a miss names the MSHR allocated in the same cycle, so its line state is taken from
+the allocation hand-off. Every other request goes to the hold queue unchanged.
+``hold_ready`` is the hold queue's ready, which never depends on the request.
+
+The attached reads of one (MSHR, line) form a list through a 256-entry link RAM
+indexed by response buffer entry. A list is kept by its last read (per-line tail and
+flag registers), and each read links to the one attached before it, so attaching takes
+one cycle and no table is searched. Arrival and write-seen bits per (MSHR, line) are
+cleared at allocation. When the fill of a line arrives, its list is detached into a
+256-entry queue of lists, which cannot overflow because every list holds at least one
+response buffer entry. The MSHR can therefore retire and be reused while its copies are
+still pending.
+
+A walker takes one list at a time and answers one read per cycle. For a good line it
+reads the far read buffer in a cycle that the near scheduler leaves free, and in the
+next cycle writes the line into the read's response buffer entry, which also marks it
+ready. If the near scheduler writes R data into the response buffer in that cycle, the
+copy waits in a register and no new far read buffer read starts. For a failed line it
+answers SLVERR through a third SLVERR port of the response scheduler. Responses leave in
+per-ID acceptance order as before.
+
+A good line with a list pins its far read buffer entry at the fill. The entry is then
+freed by whichever of the near fill write and the last copy read comes second, so the
+free count still changes by at most one per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Held request
+     - Path
+   * - Read of a fetched line, before its data and before any write on it
+     - Attached, answered from the far read buffer at the fill
+   * - Read of a fetched line after its data arrived
+     - Hold queue and near port
+   * - Write, and every later request on the same line
+     - Hold queue and near port, in decision order
+   * - Read of a moved line, or marked failed
+     - Hold queue and near port
+
 Buffers and resources
 =====================
 
@@ -340,15 +396,15 @@ Buffers and resources
    * - Response buffer
      - 256
      - 512
-     - 1R1W
+     - 1R1W, written by near R data first and by the attached-read copies
      - Every accepted read
      - Last R beat
    * - Far read buffer
      - 160
      - 512
-     - 1R1W
+     - 1R1W, read by the near scheduler first and by the attached-read copies
      - Every far read, one at a time in MSHR order
-     - Fill written to the row
+     - Fill written to the row and the last copy to an attached read
    * - Write-data buffer
      - 32
      - 512 + 64 strobes
@@ -385,11 +441,23 @@ Buffers and resources
      - Flops
      - Every decision that evicts dirty lines
      - Last far B
+   * - Attached-read links
+     - 256
+     - Previous read and a flag
+     - 1R1W
+     - Every attached read
+     - Its copy or SLVERR answer
+   * - Attached-read lists
+     - 16 x ``SB_LINES`` tails, 256 queued
+     - Last read, far read buffer entry and error
+     - Flops for the tails, 1R1W for the queue
+     - First read attached to a line, then the fill
+     - Last read of the list answered
    * - Hold queue
      - 32
      - Request
      - Flops
-     - Every request on a pending line
+     - Every request on a pending line that is not attached
      - Release
    * - Repair records
      - 16
