@@ -28,23 +28,23 @@ module plc_attach
     input logic        [ MSHRS-1:0] busy_i,
 
     // Far fills and the far read buffer
-    input  logic                            fill_valid_i,
-    input  far_fill_t                       fill_i,
-    output logic                            pin_valid_o,
-    output logic            [FRB_IDX_W-1:0] pin_idx_o,
-    input  logic                            frb_busy_i,
-    output logic                            frb_rd_en_o,
-    output logic            [FRB_IDX_W-1:0] frb_rd_idx_o,
-    output logic                            frb_rd_last_o,
-    input  logic            [   DATA_W-1:0] frb_rd_data_i,
+    input  logic                      fill_valid_i,
+    input  far_fill_t                 fill_i,
+    output logic                      pin_valid_o,
+    output logic      [FRB_IDX_W-1:0] pin_idx_o,
+    input  logic                      frb_busy_i,
+    output logic                      frb_rd_en_o,
+    output logic      [FRB_IDX_W-1:0] frb_rd_idx_o,
+    output logic                      frb_rd_last_o,
+    input  logic      [   DATA_W-1:0] frb_rd_data_i,
 
     // Response buffer
-    input  logic                  rbuf_busy_i,
-    output logic                  rbuf_wr_en_o,
-    output logic [RBUF_IDX_W-1:0] rbuf_wr_idx_o,
-    output logic [    DATA_W-1:0] rbuf_wr_data_o,
-    output logic                  fail_valid_o,
-    output fail_resp_t            fail_o
+    input  logic                        rbuf_busy_i,
+    output logic                        rbuf_wr_en_o,
+    output logic       [RBUF_IDX_W-1:0] rbuf_wr_idx_o,
+    output logic       [    DATA_W-1:0] rbuf_wr_data_o,
+    output logic                        fail_valid_o,
+    output fail_resp_t                  fail_o
 );
 
   typedef struct packed {
@@ -110,11 +110,15 @@ module plc_attach
   assign attach_take = take && attach;
 
   // Detach a list when its line arrives
-  logic detach;
+  logic  detach;
   list_t detach_list;
 
   assign detach = fill_valid_i && listed_q[fill_i.mshr][fill_i.line];
-  assign detach_list = '{tail: tail_q[fill_i.mshr][fill_i.line], frb: fill_i.frb, error: fill_i.error};
+  assign detach_list = '{
+          tail: tail_q[fill_i.mshr][fill_i.line],
+          frb: fill_i.frb,
+          error: fill_i.error
+      };
   assign pin_valid_o = detach && !fill_i.error;
   assign pin_idx_o = fill_i.frb;
 
@@ -261,7 +265,7 @@ module plc_attach
   logic copy_wr;
   logic copy_hold;
 
-  assign copy_wr = (copy_pending_q || copy_held_q) && !rbuf_busy_i;
+  assign copy_wr   = (copy_pending_q || copy_held_q) && !rbuf_busy_i;
   assign copy_hold = copy_pending_q && (copy_held_q || rbuf_busy_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -283,8 +287,8 @@ module plc_attach
     end
   end
 
-  assign rbuf_wr_en_o = copy_wr;
-  assign rbuf_wr_idx_o = copy_held_q ? held_rbuf_q : copy_rbuf_q;
+  assign rbuf_wr_en_o   = copy_wr;
+  assign rbuf_wr_idx_o  = copy_held_q ? held_rbuf_q : copy_rbuf_q;
   assign rbuf_wr_data_o = copy_held_q ? held_data_q : frb_rd_data_i;
 
   // Checks
@@ -293,7 +297,8 @@ module plc_attach
   `PLC_ASSERT(a_fill_fetched, fill_valid_i |-> fetch_q[fill_i.mshr][fill_i.line])
   `PLC_ASSERT(a_fill_once, fill_valid_i |-> !arrived_q[fill_i.mshr][fill_i.line])
   `PLC_ASSERT(a_alloc_unlisted, alloc_i |-> listed_q[alloc_idx_i] == '0)
-  `PLC_ASSERT(a_attach_not_detach, !(attach_take && detach && fill_i.mshr == mshr && fill_i.line == line))
+  `PLC_ASSERT(a_attach_not_detach,
+              !(attach_take && detach && fill_i.mshr == mshr && fill_i.line == line))
   `PLC_ASSERT(a_copy_kept, !(copy_pending_q && copy_held_q && rbuf_busy_i))
   `PLC_ASSERT(a_link_apart,
               !(attach_take && link_rd && link_rd_idx == RBUF_IDX_W'(hold_req_i.req.index)))

@@ -56,11 +56,11 @@ module plc_far_sched
     output logic        [   DATA_W-1:0] frb_rd_data_o,
 
     // Copies to attached reads
-    input  logic                        pin_valid_i,
-    input  logic        [FRB_IDX_W-1:0] pin_idx_i,
-    input  logic                        attach_rd_en_i,
-    input  logic        [FRB_IDX_W-1:0] attach_rd_idx_i,
-    input  logic                        attach_rd_last_i,
+    input logic                 pin_valid_i,
+    input logic [FRB_IDX_W-1:0] pin_idx_i,
+    input logic                 attach_rd_en_i,
+    input logic [FRB_IDX_W-1:0] attach_rd_idx_i,
+    input logic                 attach_rd_last_i,
 
     // Far writes
     input  logic                        wr_valid_i,
@@ -465,10 +465,11 @@ module plc_far_sched
               m_far_rvalid_i |-> m_far_rid_i < FAR_ID_W'(FRB_ENTRIES) && frb_busy_q[r_id])
   `PLC_ASSERT(a_frb_read_busy, frb_rd_en_i |-> frb_busy_q[frb_rd_idx_i])
   `PLC_ASSERT(a_frb_one_reader, !(frb_rd_en_i && attach_rd_en_i))
-  `PLC_ASSERT(a_attach_read_pinned, attach_rd_en_i |-> frb_busy_q[attach_rd_idx_i] &&
-                                    frb_pin_q[attach_rd_idx_i])
-  `PLC_ASSERT(a_pin_busy, pin_valid_i |-> frb_busy_q[pin_idx_i] && !frb_pin_q[pin_idx_i] &&
-                          !frb_near_done_q[pin_idx_i])
+  `PLC_ASSERT(a_attach_read_pinned,
+              attach_rd_en_i |-> frb_busy_q[attach_rd_idx_i] && frb_pin_q[attach_rd_idx_i])
+  `PLC_ASSERT(
+      a_pin_busy,
+      pin_valid_i |-> frb_busy_q[pin_idx_i] && !frb_pin_q[pin_idx_i] && !frb_near_done_q[pin_idx_i])
   `PLC_ASSERT(a_near_once, frb_rd_en_i |-> !frb_near_done_q[frb_rd_idx_i])
   `PLC_ASSERT(a_free_count, 32'(free_count_q) == FRB_ENTRIES - $countones(frb_busy_q))
   `PLC_ASSERT(a_r_single_beat, m_far_rvalid_i |-> m_far_rlast_i)

@@ -138,9 +138,8 @@ module tb;
 
   // Independent attach rule: a read of a line that its MSHR fetches, before the data and
   // before any write on that line
-  function automatic bit expect_attach(input hold_req_t req, input bit fresh,
-                                       input mshr_alloc_t op, input bit fill_now,
-                                       input far_fill_t fill_cur);
+  function automatic bit expect_attach(input hold_req_t req, input bit fresh, input mshr_alloc_t op,
+                                       input bit fill_now, input far_fill_t fill_cur);
     int unsigned m;
     m = 32'(req.mshr);
     if (req.req.write || req.failed) return 1'b0;
@@ -195,7 +194,7 @@ module tb;
       if ($urandom_range(99) < 35) begin
         int unsigned m;
         int frb;
-        m = $urandom_range(MSHRS - 1);
+        m   = $urandom_range(MSHRS - 1);
         frb = free_frb();
         if (live[m] && (fetch[m] & ~arrived[m]) != '0 && frb >= 0) begin
           int unsigned l;
@@ -212,7 +211,9 @@ module tb;
       // Retire an MSHR whose lines have all come back
       for (int unsigned m = 0; m < MSHRS; m++) begin
         if (live[m] && (fetch[m] & ~arrived[m]) == '0 && !(fill_valid && fill.mshr == MSHR_W'(m)) &&
-            $urandom_range(99) < 5) begin
+            $urandom_range(
+                99
+            ) < 5) begin
           live[m] = 1'b0;
         end
       end
@@ -258,8 +259,8 @@ module tb;
         hold_req.mshr = MSHR_W'(m);
         hold_req.req.write = $urandom_range(99) < 15;
         hold_req.req.buffer = hold_req.req.write ? NBUF_WDB : NBUF_RBUF;
-        hold_req.req.index = hold_req.req.write ? BUF_IDX_W'($urandom_range(WDB_ENTRIES - 1))
-                                                : BUF_IDX_W'(rbuf);
+        hold_req.req.index = hold_req.req.write ? BUF_IDX_W'($urandom_range(WDB_ENTRIES - 1)) :
+            BUF_IDX_W'(rbuf);
         hold_req.failed = $urandom_range(99) < 3;
         hold_req.full = hold_req.req.write && $urandom_range(99) < 30;
         // Only the demanded request of a decision names the MSHR allocated with it
@@ -272,8 +273,11 @@ module tb;
       expected = hold_valid && expect_attach(hold_req, fresh, alloc_op, fill_valid, fill);
       check(hold_ready == pass_ready, "hold_ready_o does not follow the hold queue");
       check(pass_valid == (hold_valid && !expected), $sformatf(
-            "request for MSHR %0d line %0d %s", hold_req.mshr, hold_req.line,
-            expected ? "passed on instead of attached" : "attached instead of passed on"));
+            "request for MSHR %0d line %0d %s",
+            hold_req.mshr,
+            hold_req.line,
+            expected ? "passed on instead of attached" : "attached instead of passed on"
+            ));
       check(!pass_valid || pass_req == hold_req, "passed request changed");
 
       // Pins follow the detach of a list of a good line
@@ -281,8 +285,11 @@ module tb;
         bit listed;
         listed = attached[fill.mshr][fill.line].size() != 0;
         check(pin_valid == (listed && !fill.error), $sformatf(
-              "pin of FRB entry %0d is %0b for a list of %0d", fill.frb, pin_valid,
-              attached[fill.mshr][fill.line].size()));
+              "pin of FRB entry %0d is %0b for a list of %0d",
+              fill.frb,
+              pin_valid,
+              attached[fill.mshr][fill.line].size()
+              ));
         check(!pin_valid || pin_idx == fill.frb, "pin names the wrong FRB entry");
       end else begin
         check(!pin_valid, "pin without a fill");
@@ -295,9 +302,10 @@ module tb;
         check(!frb_busy, "FRB read in a cycle the near scheduler owns");
         check(copies_left[f] != 0, $sformatf("FRB entry %0d read with no copy due", f));
         if (copies_left[f] != 0) begin
-          check(frb_rd_last == (copies_left[f] == 1), $sformatf(
-                "last flag %0b with %0d copies left on FRB entry %0d", frb_rd_last,
-                copies_left[f], f));
+          check(
+              frb_rd_last == (copies_left[f] == 1), $sformatf(
+              "last flag %0b with %0d copies left on FRB entry %0d", frb_rd_last, copies_left[f], f
+              ));
         end
       end
 
@@ -383,7 +391,8 @@ module tb;
       end
     end
     for (int unsigned f = 0; f < FRB_ENTRIES; f++) begin
-      check(copies_left[f] == 0, $sformatf("FRB entry %0d still owes %0d copies", f, copies_left[f]));
+      check(copies_left[f] == 0, $sformatf("FRB entry %0d still owes %0d copies", f, copies_left[f]
+            ));
     end
 
     // The run must reach every case
@@ -391,10 +400,12 @@ module tb;
     check(n_fresh > 100, $sformatf("only %0d demanded requests", n_fresh));
     check(n_long_lists > 100, $sformatf("only %0d lists of several reads", n_long_lists));
     check(n_slverr > 50, $sformatf("only %0d SLVERR answers", n_slverr));
-    check(n_blocked > 100, $sformatf("a copy met a busy response buffer only %0d times", n_blocked));
+    check(n_blocked > 100, $sformatf("a copy met a busy response buffer only %0d times", n_blocked
+          ));
 
-    $display("attach: %0d attached, %0d passed on, %0d copied, %0d SLVERR, %0d lists of several reads",
-             n_attached, n_passed_on, n_copied, n_slverr, n_long_lists);
+    $display(
+        "attach: %0d attached, %0d passed on, %0d copied, %0d SLVERR, %0d lists of several reads",
+        n_attached, n_passed_on, n_copied, n_slverr, n_long_lists);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "attach failed");
     $finish;
