@@ -32,10 +32,12 @@ module plc_attach
     input  far_fill_t                 fill_i,
     output logic                      pin_valid_o,
     output logic      [FRB_IDX_W-1:0] pin_idx_o,
+    output logic                      unpin_valid_o,
+    output logic      [FRB_IDX_W-1:0] unpin_idx_o,
     input  logic                      frb_busy_i,
+    input  logic      [FRB_IDX_W-1:0] frb_busy_idx_i,
     output logic                      frb_rd_en_o,
     output logic      [FRB_IDX_W-1:0] frb_rd_idx_o,
-    output logic                      frb_rd_last_o,
     input  logic      [   DATA_W-1:0] frb_rd_data_i,
 
     // Response buffer
@@ -51,12 +53,6 @@ module plc_attach
     logic more;
     logic [RBUF_IDX_W-1:0] rbuf;
   } link_t;
-
-  typedef struct packed {
-    logic [RBUF_IDX_W-1:0] tail;
-    logic [FRB_IDX_W-1:0] frb;
-    logic error;
-  } list_t;
 
   // Super-block and fetched lines of each MSHR
   logic [MSHRS-1:0][SB_ADDR_W-1:0] own_sb_q;
@@ -110,16 +106,12 @@ module plc_attach
   assign attach_take = take && attach;
 
   // Detach a list when its line arrives
-  logic  detach;
-  list_t detach_list;
+  // The list moves to its far read buffer entry, which stays pinned until the last read of
+  // the list is answered, so the MSHR can retire and be reused meanwhile.
+  logic detach;
 
   assign detach = fill_valid_i && listed_q[fill_i.mshr][fill_i.line];
-  assign detach_list = '{
-          tail: tail_q[fill_i.mshr][fill_i.line],
-          frb: fill_i.frb,
-          error: fill_i.error
-      };
-  assign pin_valid_o = detach && !fill_i.error;
+  assign pin_valid_o = detach;
   assign pin_idx_o = fill_i.frb;
 
   // Update line state
@@ -165,107 +157,120 @@ module plc_attach
       .rd_data_o(link)
   );
 
-  // Queue detached lists
-  // Every queued list holds at least one response buffer entry, so the queue never
-  // overflows at RBUF_ENTRIES.
-  logic [RBUF_IDX_W-1:0] queue_wr_q;
-  logic [RBUF_IDX_W-1:0] queue_rd_q;
-  logic [RBUF_IDX_W:0] queue_count_q;
-  logic front_valid_q;
-  logic front_take;
-  logic queue_rd;
-  list_t front;
+  // Lists of arrived lines, one per far read buffer entry
+  logic [FRB_ENTRIES-1:0] ready_q;
+  logic [FRB_ENTRIES-1:0] error_q;
+  logic [FRB_ENTRIES-1:0][RBUF_IDX_W-1:0] next_q;
 
-  assign queue_rd = queue_count_q != '0 && (!front_valid_q || front_take);
+  // Choose one read to answer per cycle
+  // A near fill read of a listed good line also serves the next read of its list, so that
+  // read costs no far read buffer cycle. Otherwise the lists take turns from a rotating
+  // pointer, good lines only in cycles the near scheduler leaves the port free.
+  logic copy_free;
+  logic lock_valid_q;
+  logic [FRB_IDX_W-1:0] lock_idx_q;
+  logic [FRB_ENTRIES-1:0] open;
+  logic [FRB_ENTRIES-1:0] eligible;
+  logic [FRB_ENTRIES-1:0] upper;
+  logic snoop;
+  logic pick_valid;
+  logic [FRB_IDX_W-1:0] pick_idx;
+  logic [FRB_IDX_W-1:0] pointer_q;
+  logic serve;
+  logic [FRB_IDX_W-1:0] serve_idx;
+  logic [RBUF_IDX_W-1:0] serve_rbuf;
+  logic serve_error;
 
-  plc_ram_1r1w #(
-      .WIDTH($bits(list_t)),
-      .DEPTH(RBUF_ENTRIES)
-  ) u_lists (
-      .clk_i    (clk_i),
-      .wr_en_i  (detach),
-      .wr_addr_i(queue_wr_q),
-      .wr_data_i(detach_list),
-      .rd_en_i  (queue_rd),
-      .rd_addr_i(queue_rd_q),
-      .rd_data_o(front)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wr_q <= '0;
-      queue_rd_q <= '0;
-      queue_count_q <= '0;
-      front_valid_q <= 1'b0;
-    end else begin
-      if (detach) queue_wr_q <= queue_wr_q + RBUF_IDX_W'(1);
-      if (queue_rd) queue_rd_q <= queue_rd_q + RBUF_IDX_W'(1);
-      queue_count_q <= queue_count_q + (RBUF_IDX_W + 1)'(detach) - (RBUF_IDX_W + 1)'(queue_rd);
-      if (queue_rd) front_valid_q <= 1'b1;
-      else if (front_take) front_valid_q <= 1'b0;
-    end
+  always_comb begin
+    open = ready_q;
+    if (lock_valid_q) open[lock_idx_q] = 1'b0;
+    eligible = open & (error_q | {FRB_ENTRIES{!frb_busy_i && copy_free}});
+    for (int f = 0; f < FRB_ENTRIES; f++) upper[f] = FRB_IDX_W'(f) >= pointer_q;
   end
 
-  // Walk the current list, one read per cycle
-  // The link of the current read is read from the RAM as the read is loaded, and the RAM
-  // output holds it while the walk waits for a port.
-  logic cur_valid_q;
-  logic [RBUF_IDX_W-1:0] cur_rbuf_q;
-  logic [FRB_IDX_W-1:0] cur_frb_q;
-  logic cur_error_q;
-  logic copy_pending_q;
-  logic copy_held_q;
-  logic copy_free;
-  logic step;
-  logic last;
-  logic load;
-  logic [RBUF_IDX_W-1:0] load_rbuf;
+  always_comb begin
+    logic found_upper;
+    logic [FRB_IDX_W-1:0] first_upper;
+    logic found_any;
+    logic [FRB_IDX_W-1:0] first_any;
+    found_upper = 1'b0;
+    first_upper = '0;
+    found_any   = 1'b0;
+    first_any   = '0;
+    for (int f = FRB_ENTRIES - 1; f >= 0; f--) begin
+      if (eligible[f] && upper[f]) begin
+        found_upper = 1'b1;
+        first_upper = FRB_IDX_W'(f);
+      end
+      if (eligible[f]) begin
+        found_any = 1'b1;
+        first_any = FRB_IDX_W'(f);
+      end
+    end
+    pick_valid = found_any;
+    pick_idx   = found_upper ? first_upper : first_any;
+  end
 
-  // Read the FRB only when the data can reach the response buffer or the holding register
-  assign copy_free = !frb_busy_i && !copy_held_q && (!copy_pending_q || !rbuf_busy_i);
-  assign step = cur_valid_q && (cur_error_q || copy_free);
-  assign last = !link.more;
-  assign front_take = front_valid_q && (!cur_valid_q || (step && last));
-  assign load = (step && !last) || front_take;
-  assign load_rbuf = front_take ? front.tail : link.rbuf;
-  assign link_rd = load;
-  assign link_rd_idx = load_rbuf;
+  assign snoop = frb_busy_i && open[frb_busy_idx_i] && !error_q[frb_busy_idx_i] && copy_free;
+  assign serve = snoop || pick_valid;
+  assign serve_idx = snoop ? frb_busy_idx_i : pick_idx;
+  assign serve_rbuf = next_q[serve_idx];
+  assign serve_error = error_q[serve_idx];
+
+  // Read the link of the served read, and advance its list in the next cycle
+  assign link_rd = serve;
+  assign link_rd_idx = serve_rbuf;
+  assign unpin_valid_o = lock_valid_q && !link.more;
+  assign unpin_idx_o = lock_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q <= 1'b0;
-    end else if (load) begin
-      cur_valid_q <= 1'b1;
-    end else if (step) begin
-      cur_valid_q <= 1'b0;
+      ready_q <= '0;
+      error_q <= '0;
+      lock_valid_q <= 1'b0;
+      lock_idx_q <= '0;
+      pointer_q <= '0;
+    end else begin
+      lock_valid_q <= serve;
+      if (serve) lock_idx_q <= serve_idx;
+      if (pick_valid && !snoop) begin
+        pointer_q <= (pick_idx == FRB_IDX_W'(FRB_ENTRIES - 1)) ? '0 : pick_idx + FRB_IDX_W'(1);
+      end
+      if (unpin_valid_o) ready_q[lock_idx_q] <= 1'b0;
+      if (detach) begin
+        ready_q[fill_i.frb] <= 1'b1;
+        error_q[fill_i.frb] <= fill_i.error;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) cur_rbuf_q <= load_rbuf;
-    if (front_take) begin
-      cur_frb_q   <= front.frb;
-      cur_error_q <= front.error;
-    end
+    if (lock_valid_q && link.more) next_q[lock_idx_q] <= link.rbuf;
+    if (detach) next_q[fill_i.frb] <= tail_q[fill_i.mshr][fill_i.line];
   end
 
   // Answer a read of a failed line
-  assign fail_valid_o = step && cur_error_q;
-  assign fail_o = '{write: 1'b0, index: BUF_IDX_W'(cur_rbuf_q)};
+  assign fail_valid_o = serve && serve_error;
+  assign fail_o = '{write: 1'b0, index: BUF_IDX_W'(serve_rbuf)};
 
-  // Copy a line from the FRB
-  assign frb_rd_en_o = step && !cur_error_q;
-  assign frb_rd_idx_o = cur_frb_q;
-  assign frb_rd_last_o = last;
+  // Copy a good line, reading the far read buffer unless the near scheduler reads it now
+  assign frb_rd_en_o = serve && !serve_error && !snoop;
+  assign frb_rd_idx_o = serve_idx;
 
   // Write the response buffer in a cycle the near scheduler leaves free
+  // A copy that meets near R data waits in a register, and no new copy starts meanwhile.
+  logic copy_pending_q;
+  logic copy_held_q;
   logic [RBUF_IDX_W-1:0] copy_rbuf_q;
   logic [RBUF_IDX_W-1:0] held_rbuf_q;
   logic [DATA_W-1:0] held_data_q;
+  logic copy_start;
   logic copy_wr;
   logic copy_hold;
 
-  assign copy_wr   = (copy_pending_q || copy_held_q) && !rbuf_busy_i;
+  assign copy_free = !copy_held_q && (!copy_pending_q || !rbuf_busy_i);
+  assign copy_start = serve && !serve_error;
+  assign copy_wr = (copy_pending_q || copy_held_q) && !rbuf_busy_i;
   assign copy_hold = copy_pending_q && (copy_held_q || rbuf_busy_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,14 +278,14 @@ module plc_attach
       copy_pending_q <= 1'b0;
       copy_held_q <= 1'b0;
     end else begin
-      copy_pending_q <= frb_rd_en_o;
+      copy_pending_q <= copy_start;
       if (copy_hold) copy_held_q <= 1'b1;
       else if (copy_wr) copy_held_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (frb_rd_en_o) copy_rbuf_q <= cur_rbuf_q;
+    if (copy_start) copy_rbuf_q <= serve_rbuf;
     if (copy_hold) begin
       held_rbuf_q <= copy_rbuf_q;
       held_data_q <= frb_rd_data_i;
@@ -292,10 +297,9 @@ module plc_attach
   assign rbuf_wr_data_o = copy_held_q ? held_data_q : frb_rd_data_i;
 
   // Checks
-  `PLC_ASSERT(a_queue_bound, 32'(queue_count_q) <= RBUF_ENTRIES)
-  `PLC_ASSERT(a_queue_no_overflow, !(detach && 32'(queue_count_q) == RBUF_ENTRIES && !queue_rd))
   `PLC_ASSERT(a_fill_fetched, fill_valid_i |-> fetch_q[fill_i.mshr][fill_i.line])
   `PLC_ASSERT(a_fill_once, fill_valid_i |-> !arrived_q[fill_i.mshr][fill_i.line])
+  `PLC_ASSERT(a_detach_free, detach |-> !ready_q[fill_i.frb])
   `PLC_ASSERT(a_alloc_unlisted, alloc_i |-> listed_q[alloc_idx_i] == '0)
   `PLC_ASSERT(a_attach_not_detach,
               !(attach_take && detach && fill_i.mshr == mshr && fill_i.line == line))
@@ -304,6 +308,7 @@ module plc_attach
               !(attach_take && link_rd && link_rd_idx == RBUF_IDX_W'(hold_req_i.req.index)))
   `PLC_ASSERT(a_frb_port_free, frb_rd_en_o |-> !frb_busy_i)
   `PLC_ASSERT(a_rbuf_port_free, rbuf_wr_en_o |-> !rbuf_busy_i)
+  `PLC_ASSERT(a_serve_ready, serve |-> ready_q[serve_idx])
   `PLC_ASSERT(a_attach_rbuf, attach_take |-> 32'(hold_req_i.req.index) < RBUF_ENTRIES)
 
 endmodule

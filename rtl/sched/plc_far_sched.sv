@@ -58,9 +58,10 @@ module plc_far_sched
     // Copies to attached reads
     input logic                 pin_valid_i,
     input logic [FRB_IDX_W-1:0] pin_idx_i,
+    input logic                 unpin_valid_i,
+    input logic [FRB_IDX_W-1:0] unpin_idx_i,
     input logic                 attach_rd_en_i,
     input logic [FRB_IDX_W-1:0] attach_rd_idx_i,
-    input logic                 attach_rd_last_i,
 
     // Far writes
     input  logic                        wr_valid_i,
@@ -109,18 +110,18 @@ module plc_far_sched
   assign m_far_bready_o = resp_ready_q;
 
   // Free an entry once the near fill and every copy have read it
-  // A pinned entry still has copies to make. Whichever of the near read and the last copy
-  // read comes second frees it.
+  // A pinned entry still has attached reads to answer. Whichever of the near read and the
+  // unpin comes second frees it, and both can free different entries in one cycle.
   logic [FRB_ENTRIES-1:0] frb_pin_q;
   logic [FRB_ENTRIES-1:0] frb_near_done_q;
   logic near_pinned;
-  logic frb_free_en;
-  logic [FRB_IDX_W-1:0] frb_free_idx;
+  logic near_free;
+  logic unpin_free;
 
-  assign near_pinned = frb_pin_q[frb_rd_idx_i] || (pin_valid_i && pin_idx_i == frb_rd_idx_i);
-  assign frb_free_en = (frb_rd_en_i && !near_pinned) ||
-      (attach_rd_en_i && attach_rd_last_i && frb_near_done_q[attach_rd_idx_i]);
-  assign frb_free_idx = frb_rd_en_i ? frb_rd_idx_i : attach_rd_idx_i;
+  assign near_pinned = (frb_pin_q[frb_rd_idx_i] || (pin_valid_i && pin_idx_i == frb_rd_idx_i)) &&
+      !(unpin_valid_i && unpin_idx_i == frb_rd_idx_i);
+  assign near_free = frb_rd_en_i && !near_pinned;
+  assign unpin_free = unpin_valid_i && frb_near_done_q[unpin_idx_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,12 +129,9 @@ module plc_far_sched
       frb_near_done_q <= '0;
     end else begin
       if (pin_valid_i) frb_pin_q[pin_idx_i] <= 1'b1;
+      if (unpin_valid_i) frb_pin_q[unpin_idx_i] <= 1'b0;
       if (frb_rd_en_i && near_pinned) frb_near_done_q[frb_rd_idx_i] <= 1'b1;
-      if (attach_rd_en_i && attach_rd_last_i) frb_pin_q[attach_rd_idx_i] <= 1'b0;
-      if (frb_free_en) begin
-        frb_pin_q[frb_free_idx] <= 1'b0;
-        frb_near_done_q[frb_free_idx] <= 1'b0;
-      end
+      if (unpin_free) frb_near_done_q[unpin_idx_i] <= 1'b0;
     end
   end
 
@@ -185,10 +183,12 @@ module plc_far_sched
     end else begin
       pick_q <= rd_take ? take_id : keep_id;
       pick_ok_q <= rd_take ? take_ok : keep_ok;
-      free_count_q <= free_count_q - (FRB_IDX_W + 1)'(rd_take) + (FRB_IDX_W + 1)'(frb_free_en);
+      free_count_q <= free_count_q - (FRB_IDX_W + 1)'(rd_take) + (FRB_IDX_W + 1)'(near_free) +
+          (FRB_IDX_W + 1)'(unpin_free);
       for (int i = 0; i < FRB_ENTRIES; i++) begin
         if (rd_take && pick_q == FRB_IDX_W'(i)) frb_busy_q[i] <= 1'b1;
-        else if (frb_free_en && frb_free_idx == FRB_IDX_W'(i)) frb_busy_q[i] <= 1'b0;
+        else if (near_free && frb_rd_idx_i == FRB_IDX_W'(i)) frb_busy_q[i] <= 1'b0;
+        else if (unpin_free && unpin_idx_i == FRB_IDX_W'(i)) frb_busy_q[i] <= 1'b0;
       end
     end
   end
@@ -467,6 +467,8 @@ module plc_far_sched
   `PLC_ASSERT(a_frb_one_reader, !(frb_rd_en_i && attach_rd_en_i))
   `PLC_ASSERT(a_attach_read_pinned,
               attach_rd_en_i |-> frb_busy_q[attach_rd_idx_i] && frb_pin_q[attach_rd_idx_i])
+  `PLC_ASSERT(a_unpin_pinned, unpin_valid_i |-> frb_busy_q[unpin_idx_i] && frb_pin_q[unpin_idx_i])
+  `PLC_ASSERT(a_frees_apart, !(near_free && unpin_free && frb_rd_idx_i == unpin_idx_i))
   `PLC_ASSERT(
       a_pin_busy,
       pin_valid_i |-> frb_busy_q[pin_idx_i] && !frb_pin_q[pin_idx_i] && !frb_near_done_q[pin_idx_i])

@@ -23,10 +23,12 @@ module tb;
   far_fill_t fill;
   logic pin_valid;
   logic [FRB_IDX_W-1:0] pin_idx;
+  logic unpin_valid;
+  logic [FRB_IDX_W-1:0] unpin_idx;
   logic frb_busy;
+  logic [FRB_IDX_W-1:0] frb_busy_idx;
   logic frb_rd_en;
   logic [FRB_IDX_W-1:0] frb_rd_idx;
-  logic frb_rd_last;
   logic [DATA_W-1:0] frb_rd_data;
   logic rbuf_busy;
   logic rbuf_wr_en;
@@ -54,10 +56,12 @@ module tb;
       .fill_i        (fill),
       .pin_valid_o   (pin_valid),
       .pin_idx_o     (pin_idx),
+      .unpin_valid_o (unpin_valid),
+      .unpin_idx_o   (unpin_idx),
       .frb_busy_i    (frb_busy),
+      .frb_busy_idx_i(frb_busy_idx),
       .frb_rd_en_o   (frb_rd_en),
       .frb_rd_idx_o  (frb_rd_idx),
-      .frb_rd_last_o (frb_rd_last),
       .frb_rd_data_i (frb_rd_data),
       .rbuf_busy_i   (rbuf_busy),
       .rbuf_wr_en_o  (rbuf_wr_en),
@@ -67,8 +71,7 @@ module tb;
       .fail_o        (fail_resp)
   );
 
-  // Far read buffer contents
-  // A near read of the buffer in the same cycle leaves other data on the read port.
+  // Far read buffer contents, read by the unit or by the near fill write
   logic [DATA_W-1:0] frb_data[FRB_ENTRIES];
 
   function automatic logic [DATA_W-1:0] random_line();
@@ -79,7 +82,7 @@ module tb;
 
   always_ff @(posedge clk) begin
     if (frb_rd_en) frb_rd_data <= frb_data[frb_rd_idx];
-    else if (frb_busy) frb_rd_data <= random_line();
+    else if (frb_busy) frb_rd_data <= frb_data[frb_busy_idx];
   end
 
   // Model state
@@ -97,7 +100,12 @@ module tb;
   answer_t expect_of[int unsigned];
   bit rbuf_used[RBUF_ENTRIES];
   bit frb_used[FRB_ENTRIES];
+  bit frb_pinned[FRB_ENTRIES];
+  bit frb_near_due[FRB_ENTRIES];
+  bit frb_error[FRB_ENTRIES];
   int unsigned copies_left[FRB_ENTRIES];
+  int unsigned frb_of[int unsigned];
+  int unsigned scramble[$];
 
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -108,6 +116,8 @@ module tb;
   int unsigned n_fresh = 0;
   int unsigned n_long_lists = 0;
   int unsigned n_blocked = 0;
+  int unsigned n_snooped = 0;
+  int unsigned n_frb_reads = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -167,6 +177,7 @@ module tb;
     fill_valid = 1'b0;
     fill = '0;
     frb_busy = 1'b0;
+    frb_busy_idx = '0;
     rbuf_busy = 1'b0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
       live[m] = 1'b0;
@@ -183,11 +194,26 @@ module tb;
       @(negedge clk);
       stop = cycle >= CYCLES;
 
+      // Overwrite unpinned entries, so that a late copy from one reads the wrong data
+      while (scramble.size() != 0) frb_data[scramble.pop_front()] = random_line();
+
       // Alternate phases of busy and idle ports
-      phase_pct = ((cycle / 3000) % 2 == 0) ? 20 : 70;
-      frb_busy = $urandom_range(99) < phase_pct;
-      rbuf_busy = $urandom_range(99) < phase_pct;
+      phase_pct  = ((cycle / 3000) % 2 == 0) ? 20 : 70;
+      rbuf_busy  = $urandom_range(99) < phase_pct;
       pass_ready = $urandom_range(99) < 70;
+
+      // Near fill write of a random filled entry, once per entry
+      frb_busy   = 1'b0;
+      if ($urandom_range(99) < phase_pct) begin
+        int unsigned start;
+        start = $urandom_range(FRB_ENTRIES - 1);
+        for (int unsigned k = 0; k < FRB_ENTRIES; k++) begin
+          if (!frb_busy && frb_near_due[(start+k)%FRB_ENTRIES]) begin
+            frb_busy = 1'b1;
+            frb_busy_idx = FRB_IDX_W'((start + k) % FRB_ENTRIES);
+          end
+        end
+      end
 
       // Fill one pending fetched line of a live MSHR
       fill_valid = 1'b0;
@@ -280,11 +306,11 @@ module tb;
             ));
       check(!pass_valid || pass_req == hold_req, "passed request changed");
 
-      // Pins follow the detach of a list of a good line
+      // Every detached list pins its entry until its last read is served
       if (fill_valid) begin
         bit listed;
         listed = attached[fill.mshr][fill.line].size() != 0;
-        check(pin_valid == (listed && !fill.error), $sformatf(
+        check(pin_valid == listed, $sformatf(
               "pin of FRB entry %0d is %0b for a list of %0d",
               fill.frb,
               pin_valid,
@@ -295,19 +321,19 @@ module tb;
         check(!pin_valid, "pin without a fill");
       end
 
-      // FRB reads only in free cycles, of pinned entries, with the last one flagged
+      // FRB reads only in free cycles, of pinned good lines
       if (frb_rd_en) begin
         int unsigned f;
         f = 32'(frb_rd_idx);
         check(!frb_busy, "FRB read in a cycle the near scheduler owns");
-        check(copies_left[f] != 0, $sformatf("FRB entry %0d read with no copy due", f));
-        if (copies_left[f] != 0) begin
-          check(
-              frb_rd_last == (copies_left[f] == 1), $sformatf(
-              "last flag %0b with %0d copies left on FRB entry %0d", frb_rd_last, copies_left[f], f
-              ));
-        end
+        check(frb_pinned[f] && !frb_error[f], $sformatf("FRB entry %0d read with no copy due", f));
+        n_frb_reads++;
       end
+      if (unpin_valid) begin
+        check(frb_pinned[unpin_idx], $sformatf(
+              "unpin of FRB entry %0d that is not pinned", unpin_idx));
+      end
+      if (dut.serve && dut.snoop) n_snooped++;
 
       // Answers
       if (rbuf_wr_en) begin
@@ -319,6 +345,7 @@ module tb;
           check(!expect_of[r].error, $sformatf("copy to entry %0d of a failed line", r));
           check(rbuf_wr_data == expect_of[r].data, $sformatf("wrong data copied to entry %0d", r));
           expect_of.delete(r);
+          copies_left[frb_of[r]]--;
           rbuf_used[r] = 1'b0;
           n_copied++;
         end
@@ -331,6 +358,7 @@ module tb;
         if (expect_of.exists(r)) begin
           check(expect_of[r].error, $sformatf("SLVERR to entry %0d of a good line", r));
           expect_of.delete(r);
+          copies_left[frb_of[r]]--;
           rbuf_used[r] = 1'b0;
           n_slverr++;
         end
@@ -340,9 +368,13 @@ module tb;
       @(posedge clk);
 
       // Update the model with this cycle's events
-      if (frb_rd_en) begin
-        copies_left[frb_rd_idx]--;
-        if (copies_left[frb_rd_idx] == 0) frb_used[frb_rd_idx] = 1'b0;
+      if (frb_busy) frb_near_due[frb_busy_idx] = 1'b0;
+      if (unpin_valid) begin
+        frb_pinned[unpin_idx] = 1'b0;
+        scramble.push_back(32'(unpin_idx));
+      end
+      for (int unsigned f = 0; f < FRB_ENTRIES; f++) begin
+        if (frb_used[f] && !frb_near_due[f] && !frb_pinned[f]) frb_used[f] = 1'b0;
       end
       if (alloc) begin
         live[alloc_idx] = 1'b1;
@@ -367,13 +399,15 @@ module tb;
         arrived[fill.mshr][fill.line] = 1'b1;
         foreach (attached[fill.mshr][fill.line][k]) begin
           expect_of[attached[fill.mshr][fill.line][k]] = '{fill.error, frb_data[fill.frb]};
+          frb_of[attached[fill.mshr][fill.line][k]] = 32'(fill.frb);
         end
         attached[fill.mshr][fill.line].delete();
         if (count > 1) n_long_lists++;
-        if (count != 0 && !fill.error) begin
-          copies_left[fill.frb] = count;
-          frb_used[fill.frb] = 1'b1;
-        end
+        copies_left[fill.frb] = count;
+        frb_used[fill.frb] = 1'b1;
+        frb_near_due[fill.frb] = 1'b1;
+        frb_pinned[fill.frb] = count != 0;
+        frb_error[fill.frb] = fill.error;
       end
 
       if (cycle % 20000 == 19999) begin
@@ -393,6 +427,7 @@ module tb;
     for (int unsigned f = 0; f < FRB_ENTRIES; f++) begin
       check(copies_left[f] == 0, $sformatf("FRB entry %0d still owes %0d copies", f, copies_left[f]
             ));
+      check(!frb_pinned[f], $sformatf("FRB entry %0d never unpinned", f));
     end
 
     // The run must reach every case
@@ -400,12 +435,14 @@ module tb;
     check(n_fresh > 100, $sformatf("only %0d demanded requests", n_fresh));
     check(n_long_lists > 100, $sformatf("only %0d lists of several reads", n_long_lists));
     check(n_slverr > 50, $sformatf("only %0d SLVERR answers", n_slverr));
+    check(n_snooped > 500, $sformatf("only %0d copies took the near fill read", n_snooped));
+    check(n_frb_reads > 500, $sformatf("only %0d copies read the FRB", n_frb_reads));
     check(n_blocked > 100, $sformatf("a copy met a busy response buffer only %0d times", n_blocked
           ));
 
     $display(
-        "attach: %0d attached, %0d passed on, %0d copied, %0d SLVERR, %0d lists of several reads",
-        n_attached, n_passed_on, n_copied, n_slverr, n_long_lists);
+        "attach: %0d attached, %0d passed on, %0d copied (%0d from near fill reads), %0d SLVERR, %0d lists of several reads",
+        n_attached, n_passed_on, n_copied, n_snooped, n_slverr, n_long_lists);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "attach failed");
     $finish;
