@@ -337,22 +337,25 @@ The attached reads of one (MSHR, line) form a list through a 256-entry link RAM
 indexed by response buffer entry. A list is kept by its last read (per-line tail and
 flag registers), and each read links to the one attached before it, so attaching takes
 one cycle and no table is searched. Arrival and write-seen bits per (MSHR, line) are
-cleared at allocation. When the fill of a line arrives, its list is detached into a
-256-entry queue of lists, which cannot overflow because every list holds at least one
-response buffer entry. The MSHR can therefore retire and be reused while its copies are
-still pending.
+cleared at allocation. When the fill of a line arrives, its list moves to a register
+indexed by the line's far read buffer entry, and the entry is pinned. The MSHR can
+therefore retire and be reused while its copies are still pending.
 
-A walker takes one list at a time and answers one read per cycle. For a good line it
-reads the far read buffer in a cycle that the near scheduler leaves free, and in the
-next cycle writes the line into the read's response buffer entry, which also marks it
-ready. If the near scheduler writes R data into the response buffer in that cycle, the
-copy waits in a register and no new far read buffer read starts. For a failed line it
-answers SLVERR through a third SLVERR port of the response scheduler. Responses leave in
-per-ID acceptance order as before.
+One read is answered per cycle. When the near scheduler reads a pinned entry for its
+fill write, the same read data also serves the next read of that entry's list, so the
+common case of one read per line costs no extra far read buffer cycle. Otherwise the
+pinned entries take turns from a rotating pointer. A good line is then read in a cycle
+that the near scheduler leaves free, and a failed line is answered SLVERR through a
+third SLVERR port of the response scheduler without a read. A copy writes the line into
+the read's response buffer entry in the next cycle, which also marks it ready. If near R
+data takes the response buffer write port in that cycle, the copy waits in a register
+and no new copy starts. An entry that has just been served sits out one cycle while the
+link RAM gives the next read of its list. Responses leave in per-ID acceptance order as
+before.
 
-A good line with a list pins its far read buffer entry at the fill. The entry is then
-freed by whichever of the near fill write and the last copy read comes second, so the
-free count still changes by at most one per cycle.
+The far scheduler frees a pinned entry when both its near fill read and the unpin after
+the last read of its list have happened, whichever comes second. A near read and an
+unpin can free two different entries in one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +407,7 @@ Buffers and resources
      - 512
      - 1R1W, read by the near scheduler first and by the attached-read copies
      - Every far read, one at a time in MSHR order
-     - Fill written to the row and the last copy to an attached read
+     - Fill written to the row and the unpin after the last attached read
    * - Write-data buffer
      - 32
      - 512 + 64 strobes
@@ -448,9 +451,9 @@ Buffers and resources
      - Every attached read
      - Its copy or SLVERR answer
    * - Attached-read lists
-     - 16 x ``SB_LINES`` tails, 256 queued
-     - Last read, far read buffer entry and error
-     - Flops for the tails, 1R1W for the queue
+     - 16 x ``SB_LINES`` before the fill, 160 after it
+     - Last read, then next read to answer and error
+     - Flops
      - First read attached to a line, then the fill
      - Last read of the list answered
    * - Hold queue
