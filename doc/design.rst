@@ -570,8 +570,7 @@ Budgets
        busy needs one super-block miss every 17.8 cycles, with about 11 MSHRs busy. A
        stream that also reads its footprint lines spends 16 pipeline cycles per
        super-block, so the decision stall must stay below 1.8 cycles per miss. With the
-       present stall of 7 to 8 cycles such a stream is capped near 67%. It is held lower
-       still by the 32-entry hold queue, because its reads wait for the whole fill.
+       present stall of 7 to 8 cycles such a stream is capped near 67%.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer

@@ -48,6 +48,8 @@ is written in SystemVerilog for ASAP7 at 333 MHz.
   set in acceptance order.
 - Far reads forwarded from the write-back buffer, and far writes of one line kept in
   decision order.
+- Reads that wait on a line being fetched are answered from the far read buffer as soon
+  as that line arrives, without waiting for the rest of the fill.
 - Far read errors answered SLVERR on the failed line and repaired by an ordered step that
   evicts the super-block.
 - Per-row batching on the near port with a programmable run limit.
@@ -116,8 +118,8 @@ and a far latency of 150 cycles.
 | Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
 | Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.1, maximum 47 on 64 sets | `make test` (`hit_stream`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.942 | `make test` (`miss_stream`) |
-| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.177 (missed) | `make test` (`miss_stream_fp`) |
-| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.172 (missed) | `make test` (`miss_stream_dirty`) |
+| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.445 (missed) | `make test` (`miss_stream_fp`) |
+| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.422 (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 47.7 with `NEAR_BATCH` 8, 49.0 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 42 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
@@ -132,14 +134,11 @@ and a far latency of 150 cycles.
 
 ## Known issues
 
-- The far read channel reaches only 0.177 when every footprint line is read after its
-  miss, and 0.172 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
+- The far read channel reaches only 0.445 when every footprint line is read after its
+  miss, and 0.422 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
   listed). The tag pipeline still stalls as a whole for about 7 cycles on every
   super-block miss (Design Review, row S4), and the two-step decision that removes the
   stall (rows D1, D4 and D5) is not built.
-- Reads attached to a pending line are not answered from the far read buffer. Every held
-  read is served through the near port after the whole fill, so the 32-entry hold queue
-  and the 32-entry write-data buffer fill on the streams above.
 - Per-row batching lowers the row switches only from 49.0 to 47.7 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
