@@ -157,7 +157,7 @@ module plc_attach
       .rd_data_o(link)
   );
 
-  // Lists of arrived lines, one per far read buffer entry
+  // Keep the lists of arrived lines by far read buffer entry
   logic [FRB_ENTRIES-1:0] ready_q;
   logic [FRB_ENTRIES-1:0] error_q;
   logic [FRB_ENTRIES-1:0][RBUF_IDX_W-1:0] next_q;
@@ -165,15 +165,16 @@ module plc_attach
   // Choose one read to answer per cycle
   // A near fill read of a listed good line also serves the next read of its list, so that
   // read costs no far read buffer cycle. Otherwise the lists take turns from a rotating
-  // pointer, good lines only in cycles the near scheduler leaves the port free.
+  // pointer, and a good line waits for a cycle the near scheduler leaves the port free.
+  // The turn is picked from registers only, to keep the near issue off the search.
   logic copy_free;
   logic lock_valid_q;
   logic [FRB_IDX_W-1:0] lock_idx_q;
   logic [FRB_ENTRIES-1:0] open;
-  logic [FRB_ENTRIES-1:0] eligible;
   logic [FRB_ENTRIES-1:0] upper;
   logic snoop;
   logic pick_valid;
+  logic pick_go;
   logic [FRB_IDX_W-1:0] pick_idx;
   logic [FRB_IDX_W-1:0] pointer_q;
   logic serve;
@@ -184,7 +185,6 @@ module plc_attach
   always_comb begin
     open = ready_q;
     if (lock_valid_q) open[lock_idx_q] = 1'b0;
-    eligible = open & (error_q | {FRB_ENTRIES{!frb_busy_i && copy_free}});
     for (int f = 0; f < FRB_ENTRIES; f++) upper[f] = FRB_IDX_W'(f) >= pointer_q;
   end
 
@@ -198,11 +198,11 @@ module plc_attach
     found_any   = 1'b0;
     first_any   = '0;
     for (int f = FRB_ENTRIES - 1; f >= 0; f--) begin
-      if (eligible[f] && upper[f]) begin
+      if (open[f] && upper[f]) begin
         found_upper = 1'b1;
         first_upper = FRB_IDX_W'(f);
       end
-      if (eligible[f]) begin
+      if (open[f]) begin
         found_any = 1'b1;
         first_any = FRB_IDX_W'(f);
       end
@@ -212,7 +212,8 @@ module plc_attach
   end
 
   assign snoop = frb_busy_i && open[frb_busy_idx_i] && !error_q[frb_busy_idx_i] && copy_free;
-  assign serve = snoop || pick_valid;
+  assign pick_go = pick_valid && (error_q[pick_idx] || (!frb_busy_i && copy_free));
+  assign serve = snoop || pick_go;
   assign serve_idx = snoop ? frb_busy_idx_i : pick_idx;
   assign serve_rbuf = next_q[serve_idx];
   assign serve_error = error_q[serve_idx];
@@ -233,7 +234,7 @@ module plc_attach
     end else begin
       lock_valid_q <= serve;
       if (serve) lock_idx_q <= serve_idx;
-      if (pick_valid && !snoop) begin
+      if (pick_go && !snoop) begin
         pointer_q <= (pick_idx == FRB_IDX_W'(FRB_ENTRIES - 1)) ? '0 : pick_idx + FRB_IDX_W'(1);
       end
       if (unpin_valid_o) ready_q[lock_idx_q] <= 1'b0;
