@@ -40,6 +40,12 @@ module tb;
   logic frb_rd_en;
   logic [FRB_IDX_W-1:0] frb_rd_idx;
   logic [DATA_W-1:0] frb_rd_data;
+  logic pin_valid;
+  logic [FRB_IDX_W-1:0] pin_idx;
+  logic unpin_valid;
+  logic [FRB_IDX_W-1:0] unpin_idx;
+  logic attach_rd_en;
+  logic [FRB_IDX_W-1:0] attach_rd_idx;
   logic wr_valid, wr_ready;
   far_wr_req_t wr_req;
   logic wbb_rd_en;
@@ -96,12 +102,12 @@ module tb;
       .frb_rd_en_i    (frb_rd_en),
       .frb_rd_idx_i   (frb_rd_idx),
       .frb_rd_data_o  (frb_rd_data),
-      .pin_valid_i    (1'b0),
-      .pin_idx_i      ('0),
-      .unpin_valid_i  (1'b0),
-      .unpin_idx_i    ('0),
-      .attach_rd_en_i (1'b0),
-      .attach_rd_idx_i('0),
+      .pin_valid_i    (pin_valid),
+      .pin_idx_i      (pin_idx),
+      .unpin_valid_i  (unpin_valid),
+      .unpin_idx_i    (unpin_idx),
+      .attach_rd_en_i (attach_rd_en),
+      .attach_rd_idx_i(attach_rd_idx),
       .wr_valid_i     (wr_valid),
       .wr_req_i       (wr_req),
       .wr_ready_o     (wr_ready),
@@ -168,6 +174,16 @@ module tb;
   int ar_outstanding_max = 0;
   bit frb_read_pending = 1'b0;
   int frb_read_id = 0;
+
+  // Pins of attached reads: a pinned entry is freed by the later of its near read and unpin
+  int pin_percent = 25;
+  bit frb_pinned[FRB_ENTRIES];
+  bit frb_near_done[FRB_ENTRIES];
+  int pinned_list[$];
+  int pins = 0;
+  int unpins_after_near = 0;
+  int attach_reads = 0;
+  bit near_next;
 
   // WBB model, by entry
   bit wbb_busy[WBB_ENTRIES];
@@ -318,6 +334,11 @@ module tb;
 
   function automatic void clear_models();
     foreach (frb_state[i]) frb_state[i] = FRB_IDLE;
+    foreach (frb_pinned[i]) begin
+      frb_pinned[i] = 1'b0;
+      frb_near_done[i] = 1'b0;
+    end
+    pinned_list.delete();
     foreach (wbb_busy[i]) begin
       wbb_busy[i]   = 1'b0;
       wbb_issued[i] = 1'b0;
@@ -368,6 +389,12 @@ module tb;
       rd_valid <= 1'b0;
       wr_valid <= 1'b0;
       frb_rd_en <= 1'b0;
+      pin_valid <= 1'b0;
+      pin_idx <= '0;
+      unpin_valid <= 1'b0;
+      unpin_idx <= '0;
+      attach_rd_en <= 1'b0;
+      attach_rd_idx <= '0;
       arready <= 1'b0;
       awready <= 1'b0;
       wready <= 1'b0;
@@ -420,13 +447,38 @@ module tb;
         frb_read_pending = 1'b0;
       end
 
-      // Retire the released FRB entry
+      // Pin an entry, then retire it at the later of its near read and its unpin
+      if (pin_valid) begin
+        frb_pinned[pin_idx] = 1'b1;
+        pinned_list.push_back(int'(pin_idx));
+        pins++;
+      end
       if (frb_rd_en) begin
         check(frb_state[frb_rd_idx] == FRB_FILLED, "released FRB entry was not filled");
-        frb_state[frb_rd_idx] = FRB_IDLE;
         frb_read_pending = 1'b1;
         frb_read_id = int'(frb_rd_idx);
-        in_use--;
+        if (frb_pinned[frb_rd_idx] && !(unpin_valid && unpin_idx == frb_rd_idx)) begin
+          frb_near_done[frb_rd_idx] = 1'b1;
+        end else begin
+          frb_state[frb_rd_idx] = FRB_IDLE;
+          in_use--;
+        end
+      end
+      if (attach_rd_en) begin
+        check(frb_pinned[attach_rd_idx] && frb_state[attach_rd_idx] == FRB_FILLED,
+              $sformatf("attached-read copy of FRB entry %0d that is not pinned", attach_rd_idx));
+        frb_read_pending = 1'b1;
+        frb_read_id = int'(attach_rd_idx);
+        attach_reads++;
+      end
+      if (unpin_valid) begin
+        frb_pinned[unpin_idx] = 1'b0;
+        if (frb_near_done[unpin_idx]) begin
+          frb_near_done[unpin_idx] = 1'b0;
+          frb_state[unpin_idx] = FRB_IDLE;
+          in_use--;
+          unpins_after_near++;
+        end
       end
 
       // Check fill reports
@@ -707,12 +759,41 @@ module tb;
 
       // Release one filled FRB entry
       frb_rd_en <= 1'b0;
+      near_next = 1'b0;
       if (release_enable && frb_filled.size() > 0 && $urandom_range(0, 99) < release_percent) begin
         int pick;
         pick = $urandom_range(0, frb_filled.size() - 1);
+        near_next = 1'b1;
         frb_rd_en  <= 1'b1;
         frb_rd_idx <= FRB_IDX_W'(frb_filled[pick]);
         frb_filled.delete(pick);
+      end
+
+      // Pin a filled entry that awaits its near read, as a line with attached reads
+      pin_valid <= 1'b0;
+      if (frb_filled.size() > 0 && $urandom_range(0, 99) < pin_percent) begin
+        int pick;
+        pick = frb_filled[$urandom_range(0, frb_filled.size() - 1)];
+        if (!frb_pinned[pick] && !(pin_valid && pin_idx == FRB_IDX_W'(pick))) begin
+          pin_valid <= 1'b1;
+          pin_idx   <= FRB_IDX_W'(pick);
+        end
+      end
+
+      // Copy from a pinned entry in a cycle without a near read, or unpin it
+      attach_rd_en <= 1'b0;
+      unpin_valid  <= 1'b0;
+      if (pinned_list.size() > 0 && $urandom_range(0, 99) < 40) begin
+        int pick;
+        pick = $urandom_range(0, pinned_list.size() - 1);
+        if ($urandom_range(0, 99) < 40) begin
+          unpin_valid <= 1'b1;
+          unpin_idx   <= FRB_IDX_W'(pinned_list[pick]);
+          pinned_list.delete(pick);
+        end else if (!near_next) begin
+          attach_rd_en  <= 1'b1;
+          attach_rd_idx <= FRB_IDX_W'(pinned_list[pick]);
+        end
       end
 
       // Draw ready
@@ -859,12 +940,16 @@ module tb;
     $display("  %0d R and %0d B out of order, peak %0d FRB entries in use", r_reordered,
              b_reordered, in_use_max);
     check(fills_checked > 3000 && fills_checked == reads_accepted, "every read filled");
-    check(frb_reads_checked == fills_checked, "every fill read back");
+    check(frb_reads_checked == fills_checked + attach_reads, "every fill read back");
     check(b_checked > 3000 && b_checked == writes_accepted, "every write answered");
     check(r_reordered > 500 && b_reordered > 500, "R and B returned out of order");
     check(rd_err_reported == 0 && wr_err_reported == 0, "no error events without errors");
     $display("  %0d forwards, %0d copied into the FRB", fwd_accepted, fwd_filled_count);
     check(fwd_accepted > 1000 && fwd_filled_count == fwd_accepted, "every forward copied");
+    $display("  %0d entries pinned, %0d copies read from them, %0d freed by the unpin", pins,
+             attach_reads, unpins_after_near);
+    check(pins > 1000 && attach_reads > 1000 && unpins_after_near > 100,
+          "pinned entries copied and freed by either event");
 
     $display("phase 2: heavy backpressure");
     ready_percent = 15;
