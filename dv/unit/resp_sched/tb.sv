@@ -41,6 +41,11 @@ module tb;
   logic [RBUF_IDX_W-1:0] rbuf_wr_idx;
   logic [    DATA_W-1:0] rbuf_wr_data;
   logic                  rbuf_wr_err;
+  logic                  copy_wr_en;
+  logic [RBUF_IDX_W-1:0] copy_wr_idx;
+  logic [    DATA_W-1:0] copy_wr_data;
+  int                    copy_percent = 0;
+  int                    copies = 0;
   logic                  wr_ack_valid;
   logic [ WDB_IDX_W-1:0] wr_ack_idx;
   logic                  wr_ack_err;
@@ -77,9 +82,9 @@ module tb;
       .rbuf_wr_idx_i   (rbuf_wr_idx),
       .rbuf_wr_data_i  (rbuf_wr_data),
       .rbuf_wr_err_i   (rbuf_wr_err),
-      .copy_wr_en_i    (1'b0),
-      .copy_wr_idx_i   ('0),
-      .copy_wr_data_i  ('0),
+      .copy_wr_en_i    (copy_wr_en),
+      .copy_wr_idx_i   (copy_wr_idx),
+      .copy_wr_data_i  (copy_wr_data),
       .wr_ack_valid_i  (wr_ack_valid),
       .wr_ack_idx_i    (wr_ack_idx),
       .wr_ack_err_i    (wr_ack_err),
@@ -215,6 +220,9 @@ module tb;
     rbuf_wr_idx = '0;
     rbuf_wr_data = '0;
     rbuf_wr_err = 1'b0;
+    copy_wr_en = 1'b0;
+    copy_wr_idx = '0;
+    copy_wr_data = '0;
     wr_ack_valid = 1'b0;
     wr_ack_idx = '0;
     wr_ack_err = 1'b0;
@@ -253,12 +261,21 @@ module tb;
     rd_order[id].push_back(idx);
   endtask
 
+  // Deliver a read through the near port, or a good one sometimes as a copy
   task automatic deliver_read(input int idx, input bit error);
-    rbuf_wr_en = 1'b1;
-    rbuf_wr_idx = RBUF_IDX_W'(idx);
-    rbuf_wr_data = random_line();
-    rbuf_wr_err = error;
-    rd_data[idx] = rbuf_wr_data;
+    if (!error && $urandom_range(99) < copy_percent) begin
+      copy_wr_en = 1'b1;
+      copy_wr_idx = RBUF_IDX_W'(idx);
+      copy_wr_data = random_line();
+      rd_data[idx] = copy_wr_data;
+      copies++;
+    end else begin
+      rbuf_wr_en = 1'b1;
+      rbuf_wr_idx = RBUF_IDX_W'(idx);
+      rbuf_wr_data = random_line();
+      rbuf_wr_err = error;
+      rd_data[idx] = rbuf_wr_data;
+    end
     rd_error[idx] = error;
     rd_state[idx] = ARRIVED;
   endtask
@@ -389,7 +406,9 @@ module tb;
     int new_write;
     int new_drain;
     int cycle;
-    $display("random: %0d cycles of mixed traffic", RANDOM_CYCLES);
+    $display("random: %0d cycles of mixed traffic, some reads answered as copies",
+             RANDOM_CYCLES);
+    copy_percent = 40;
     for (cycle = 0; cycle < RANDOM_CYCLES; cycle++) begin
       @(negedge clk);
       idle_inputs();
@@ -495,8 +514,10 @@ module tb;
       idle_inputs();
     end
     wait_drained(2000);
+    copy_percent = 0;
     check(reads_done > 5000 && writes_done > 3000, $sformatf(
           "enough traffic (%0d reads, %0d writes)", reads_done, writes_done));
+    check(copies > 1000, $sformatf("only %0d reads answered as copies", copies));
   endtask
 
   // Throughput with every beat bypassing on distinct IDs
