@@ -350,8 +350,8 @@ third SLVERR port of the response scheduler without a read. A copy writes the li
 the read's response buffer entry in the next cycle, which also marks it ready. If near R
 data takes the response buffer write port in that cycle, the copy waits in a register
 and no new copy starts. An entry that has just been served sits out one cycle while the
-link RAM gives the next read of its list. Responses leave in per-ID acceptance order as
-before.
+link RAM gives the next read of its list. The read order of the response scheduler
+keeps the answers in per-ID acceptance order.
 
 The far scheduler frees a pinned entry when both its near fill read and the unpin after
 the last read of its list have happened, whichever comes second. A near read and an
