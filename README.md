@@ -117,10 +117,10 @@ and a far latency of 150 cycles.
 | Hit read throughput | At least 0.9 read responses per cycle | 0.977 on 2,048 sets, 0.970 on 64 sets | `make test` (`hit_stream`) |
 | Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
 | Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.1, maximum 47 on 64 sets | `make test` (`hit_stream`) |
-| Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.942 | `make test` (`miss_stream`) |
+| Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.445 (missed) | `make test` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.422 (missed) | `make test` (`miss_stream_dirty`) |
-| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 47.7 with `NEAR_BATCH` 8, 49.0 with 1 | `make test` (`batching`) |
+| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 44.6 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 42 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,052,833 states (pipeline) | `make model` |
@@ -139,7 +139,7 @@ and a far latency of 150 cycles.
   listed). The tag pipeline still stalls as a whole for about 7 cycles on every
   super-block miss (Design Review, row S4), and the two-step decision that removes the
   stall (rows D1, D4 and D5) is not built.
-- Per-row batching lowers the row switches only from 49.0 to 47.7 per 100 near operations
+- Per-row batching lowers the row switches only from 47.2 to 44.6 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
 - When another decision evicts a super-block before its repair step, that eviction writes
