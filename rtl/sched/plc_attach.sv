@@ -1,0 +1,315 @@
+// Reads attached to fetched lines
+
+`include "plc_assert.svh"
+
+module plc_attach
+  import plc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Held requests from the tag pipeline
+    input  logic      hold_valid_i,
+    input  hold_req_t hold_req_i,
+    output logic      hold_ready_o,
+
+    // Requests passed on to the hold queue
+    output logic      pass_valid_o,
+    output hold_req_t pass_req_o,
+    input  logic      pass_ready_i,
+
+    // MSHR allocation hand-off
+    input logic                     alloc_i,
+    input logic        [MSHR_W-1:0] alloc_idx_i,
+    // Only the super-block and the fetched lines are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mshr_alloc_t              alloc_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [ MSHRS-1:0] busy_i,
+
+    // Far fills and the far read buffer
+    input  logic                      fill_valid_i,
+    input  far_fill_t                 fill_i,
+    output logic                      pin_valid_o,
+    output logic      [FRB_IDX_W-1:0] pin_idx_o,
+    output logic                      unpin_valid_o,
+    output logic      [FRB_IDX_W-1:0] unpin_idx_o,
+    input  logic                      frb_busy_i,
+    input  logic      [FRB_IDX_W-1:0] frb_busy_idx_i,
+    output logic                      frb_rd_en_o,
+    output logic      [FRB_IDX_W-1:0] frb_rd_idx_o,
+    input  logic      [   DATA_W-1:0] frb_rd_data_i,
+
+    // Response buffer
+    input  logic                        rbuf_busy_i,
+    output logic                        rbuf_wr_en_o,
+    output logic       [RBUF_IDX_W-1:0] rbuf_wr_idx_o,
+    output logic       [    DATA_W-1:0] rbuf_wr_data_o,
+    output logic                        fail_valid_o,
+    output fail_resp_t                  fail_o
+);
+
+  typedef struct packed {
+    logic more;
+    logic [RBUF_IDX_W-1:0] rbuf;
+  } link_t;
+
+  // Super-block and fetched lines of each MSHR
+  logic [MSHRS-1:0][SB_ADDR_W-1:0] own_sb_q;
+  line_vec_t [MSHRS-1:0] fetch_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      own_sb_q[alloc_idx_i] <= {alloc_op_i.tag, alloc_op_i.set};
+      fetch_q[alloc_idx_i]  <= alloc_op_i.fetch;
+    end
+  end
+
+  // Per-line state of every MSHR
+  line_vec_t [MSHRS-1:0] arrived_q;
+  line_vec_t [MSHRS-1:0] write_seen_q;
+  line_vec_t [MSHRS-1:0] listed_q;
+  logic [MSHRS-1:0][SB_LINES-1:0][RBUF_IDX_W-1:0] tail_q;
+
+  // Decide attach or pass
+  // The demanded request of a decision names the MSHR allocated in the same cycle, so its
+  // line state comes from the hand-off and starts clear.
+  logic [MSHR_W-1:0] mshr;
+  logic [LINE_W-1:0] line;
+  logic fresh;
+  logic own_line;
+  logic fetched;
+  logic arrived;
+  logic write_seen;
+  logic attach;
+  logic take;
+  logic attach_take;
+
+  assign mshr = hold_req_i.mshr;
+  assign line = hold_req_i.line;
+  assign fresh = alloc_i && alloc_idx_i == mshr;
+  assign own_line = fresh ? {alloc_op_i.tag, alloc_op_i.set} == hold_req_i.sb
+                          : own_sb_q[mshr] == hold_req_i.sb;
+  assign fetched = fresh ? alloc_op_i.fetch[line] : fetch_q[mshr][line];
+  assign arrived = !fresh &&
+      (arrived_q[mshr][line] || (fill_valid_i && fill_i.mshr == mshr && fill_i.line == line));
+  assign write_seen = !fresh && write_seen_q[mshr][line];
+
+  assign attach = (fresh || busy_i[mshr]) && !hold_req_i.req.write &&
+      hold_req_i.req.buffer == NBUF_RBUF && !hold_req_i.failed && own_line && fetched &&
+      !arrived && !write_seen;
+
+  assign hold_ready_o = pass_ready_i;
+  assign pass_valid_o = hold_valid_i && !attach;
+  assign pass_req_o = hold_req_i;
+  assign take = hold_valid_i && hold_ready_o;
+  assign attach_take = take && attach;
+
+  // Detach a list when its line arrives
+  // The list moves to its far read buffer entry, which stays pinned until the last read of
+  // the list is answered, so the MSHR can retire and be reused meanwhile.
+  logic detach;
+
+  assign detach = fill_valid_i && listed_q[fill_i.mshr][fill_i.line];
+  assign pin_valid_o = detach;
+  assign pin_idx_o = fill_i.frb;
+
+  // Update line state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q <= '0;
+      write_seen_q <= '0;
+      listed_q <= '0;
+    end else begin
+      if (alloc_i) begin
+        arrived_q[alloc_idx_i] <= '0;
+        write_seen_q[alloc_idx_i] <= '0;
+        listed_q[alloc_idx_i] <= '0;
+      end
+      if (fill_valid_i) begin
+        arrived_q[fill_i.mshr][fill_i.line] <= 1'b1;
+        listed_q[fill_i.mshr][fill_i.line]  <= 1'b0;
+      end
+      if (take && hold_req_i.req.write) write_seen_q[mshr][line] <= 1'b1;
+      if (attach_take) listed_q[mshr][line] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (attach_take) tail_q[mshr][line] <= RBUF_IDX_W'(hold_req_i.req.index);
+  end
+
+  // Link each attached read to the one before it on the line
+  logic link_rd;
+  logic [RBUF_IDX_W-1:0] link_rd_idx;
+  link_t link;
+
+  plc_ram_1r1w #(
+      .WIDTH($bits(link_t)),
+      .DEPTH(RBUF_ENTRIES)
+  ) u_link (
+      .clk_i    (clk_i),
+      .wr_en_i  (attach_take),
+      .wr_addr_i(RBUF_IDX_W'(hold_req_i.req.index)),
+      .wr_data_i(link_t'{more: !fresh && listed_q[mshr][line], rbuf: tail_q[mshr][line]}),
+      .rd_en_i  (link_rd),
+      .rd_addr_i(link_rd_idx),
+      .rd_data_o(link)
+  );
+
+  // Keep the lists of arrived lines by far read buffer entry
+  logic [FRB_ENTRIES-1:0] ready_q;
+  logic [FRB_ENTRIES-1:0] error_q;
+  logic [FRB_ENTRIES-1:0][RBUF_IDX_W-1:0] next_q;
+
+  // Choose one read to answer per cycle
+  // A near fill read of a listed good line also serves the next read of its list, so that
+  // read costs no far read buffer cycle. Otherwise the lists take turns from a rotating
+  // pointer, and a good line waits for a cycle the near scheduler leaves the port free.
+  // The turn is picked from registers only, to keep the near issue off the search.
+  logic copy_free;
+  logic lock_valid_q;
+  logic [FRB_IDX_W-1:0] lock_idx_q;
+  logic [FRB_ENTRIES-1:0] open;
+  logic [FRB_ENTRIES-1:0] upper;
+  logic snoop;
+  logic pick_valid;
+  logic pick_go;
+  logic [FRB_IDX_W-1:0] pick_idx;
+  logic [FRB_IDX_W-1:0] pointer_q;
+  logic serve;
+  logic [FRB_IDX_W-1:0] serve_idx;
+  logic [RBUF_IDX_W-1:0] serve_rbuf;
+  logic serve_error;
+
+  always_comb begin
+    open = ready_q;
+    if (lock_valid_q) open[lock_idx_q] = 1'b0;
+    for (int f = 0; f < FRB_ENTRIES; f++) upper[f] = FRB_IDX_W'(f) >= pointer_q;
+  end
+
+  always_comb begin
+    logic found_upper;
+    logic [FRB_IDX_W-1:0] first_upper;
+    logic found_any;
+    logic [FRB_IDX_W-1:0] first_any;
+    found_upper = 1'b0;
+    first_upper = '0;
+    found_any   = 1'b0;
+    first_any   = '0;
+    for (int f = FRB_ENTRIES - 1; f >= 0; f--) begin
+      if (open[f] && upper[f]) begin
+        found_upper = 1'b1;
+        first_upper = FRB_IDX_W'(f);
+      end
+      if (open[f]) begin
+        found_any = 1'b1;
+        first_any = FRB_IDX_W'(f);
+      end
+    end
+    pick_valid = found_any;
+    pick_idx   = found_upper ? first_upper : first_any;
+  end
+
+  assign snoop = frb_busy_i && open[frb_busy_idx_i] && !error_q[frb_busy_idx_i] && copy_free;
+  assign pick_go = pick_valid && (error_q[pick_idx] || (!frb_busy_i && copy_free));
+  assign serve = snoop || pick_go;
+  assign serve_idx = snoop ? frb_busy_idx_i : pick_idx;
+  assign serve_rbuf = next_q[serve_idx];
+  assign serve_error = error_q[serve_idx];
+
+  // Read the link of the served read, and advance its list in the next cycle
+  assign link_rd = serve;
+  assign link_rd_idx = serve_rbuf;
+  assign unpin_valid_o = lock_valid_q && !link.more;
+  assign unpin_idx_o = lock_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+      error_q <= '0;
+      lock_valid_q <= 1'b0;
+      lock_idx_q <= '0;
+      pointer_q <= '0;
+    end else begin
+      lock_valid_q <= serve;
+      if (serve) lock_idx_q <= serve_idx;
+      if (pick_go && !snoop) begin
+        pointer_q <= (pick_idx == FRB_IDX_W'(FRB_ENTRIES - 1)) ? '0 : pick_idx + FRB_IDX_W'(1);
+      end
+      if (unpin_valid_o) ready_q[lock_idx_q] <= 1'b0;
+      if (detach) begin
+        ready_q[fill_i.frb] <= 1'b1;
+        error_q[fill_i.frb] <= fill_i.error;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lock_valid_q && link.more) next_q[lock_idx_q] <= link.rbuf;
+    if (detach) next_q[fill_i.frb] <= tail_q[fill_i.mshr][fill_i.line];
+  end
+
+  // Answer a read of a failed line
+  assign fail_valid_o = serve && serve_error;
+  assign fail_o = '{write: 1'b0, index: BUF_IDX_W'(serve_rbuf)};
+
+  // Copy a good line, reading the far read buffer unless the near scheduler reads it now
+  assign frb_rd_en_o = serve && !serve_error && !snoop;
+  assign frb_rd_idx_o = serve_idx;
+
+  // Write the response buffer in a cycle the near scheduler leaves free
+  // A copy that meets near R data waits in a register, and no new copy starts meanwhile.
+  logic copy_pending_q;
+  logic copy_held_q;
+  logic [RBUF_IDX_W-1:0] copy_rbuf_q;
+  logic [RBUF_IDX_W-1:0] held_rbuf_q;
+  logic [DATA_W-1:0] held_data_q;
+  logic copy_start;
+  logic copy_wr;
+  logic copy_hold;
+
+  assign copy_free = !copy_held_q && (!copy_pending_q || !rbuf_busy_i);
+  assign copy_start = serve && !serve_error;
+  assign copy_wr = (copy_pending_q || copy_held_q) && !rbuf_busy_i;
+  assign copy_hold = copy_pending_q && (copy_held_q || rbuf_busy_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_pending_q <= 1'b0;
+      copy_held_q <= 1'b0;
+    end else begin
+      copy_pending_q <= copy_start;
+      if (copy_hold) copy_held_q <= 1'b1;
+      else if (copy_wr) copy_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_start) copy_rbuf_q <= serve_rbuf;
+    if (copy_hold) begin
+      held_rbuf_q <= copy_rbuf_q;
+      held_data_q <= frb_rd_data_i;
+    end
+  end
+
+  assign rbuf_wr_en_o   = copy_wr;
+  assign rbuf_wr_idx_o  = copy_held_q ? held_rbuf_q : copy_rbuf_q;
+  assign rbuf_wr_data_o = copy_held_q ? held_data_q : frb_rd_data_i;
+
+  // Checks
+  `PLC_ASSERT(a_fill_fetched, fill_valid_i |-> fetch_q[fill_i.mshr][fill_i.line])
+  `PLC_ASSERT(a_fill_once, fill_valid_i |-> !arrived_q[fill_i.mshr][fill_i.line])
+  `PLC_ASSERT(a_detach_free, detach |-> !ready_q[fill_i.frb])
+  `PLC_ASSERT(a_alloc_unlisted, alloc_i |-> listed_q[alloc_idx_i] == '0)
+  `PLC_ASSERT(a_attach_not_detach,
+              !(attach_take && detach && fill_i.mshr == mshr && fill_i.line == line))
+  `PLC_ASSERT(a_copy_kept, !(copy_pending_q && copy_held_q && rbuf_busy_i))
+  `PLC_ASSERT(a_link_apart,
+              !(attach_take && link_rd && link_rd_idx == RBUF_IDX_W'(hold_req_i.req.index)))
+  `PLC_ASSERT(a_frb_port_free, frb_rd_en_o |-> !frb_busy_i)
+  `PLC_ASSERT(a_rbuf_port_free, rbuf_wr_en_o |-> !rbuf_busy_i)
+  `PLC_ASSERT(a_serve_ready, serve |-> ready_q[serve_idx])
+  `PLC_ASSERT(a_attach_rbuf, attach_take |-> 32'(hold_req_i.req.index) < RBUF_ENTRIES)
+
+endmodule
