@@ -68,8 +68,9 @@ Units
      - ``plc_tag_pipe``
      - Reads and writes the banked tag SRAM in four stages with a same-set bypass.
        Classifies, computes slots, updates line states, ranks and the predictor, and
-       dispatches hits, held requests and structural decisions. Holds the decision
-       configuration, which markers update as they pass, and emits the trace.
+       dispatches hits, held requests and structural decisions. Allocates super-block
+       misses in stage 3 and leaves their placement to ``plc_tag_place``. Holds the
+       decision configuration, which markers update as they pass, and emits the trace.
    * - Victim selector
      - ``plc_victim_sel``
      - Placement of super-block misses under the three policies and the case of each
@@ -130,13 +131,16 @@ below are the ones the units rely on.
 
 #. The tag pipeline applies the effect of every entry on tags, line states, ranks and the
    predictor in acceptance order and never reorders two entries.
-#. A structural decision (super-block miss, block miss or maintenance eviction) stalls the
-   whole pipeline until its new layout is written, which takes about 7 to 8 cycles for a
-   super-block miss. A stall for a resource (MSHR, victim group, hold queue or near
-   queue) also stalls the whole pipeline. Hits never stall it.
-#. Because of that stall, the stage 3 CAM lookup of a younger request comes at least one
-   cycle after the MSHR allocation of an older decision at stage 4 and always sees the
-   new entry.
+#. A super-block miss is decided in two steps, described under Super-block miss
+   placement. Stage 3 allocates its MSHR in the miss's own cycle, and the placement
+   finishes off the pipeline. A block miss, maintenance step or repair step stalls the
+   whole pipeline until its new layout is written. A stall for a resource (MSHR,
+   placement entry, update record, victim group, hold queue or near queue) also stalls
+   the whole pipeline. Hits never stall it.
+#. A request to a set whose layout is still to be written waits in stage 2, and the
+   pipeline behind it waits too. The stage 3 CAM lookup of a younger request therefore
+   comes at least one cycle after the MSHR allocation of an older decision and always
+   sees the new entry.
 #. A decision hands at most one MSHR allocation, one victim group and one hold insert.
    The three hand-offs are raised together, and only when every receiver is ready, so a
    hand-off is never raised and then withdrawn. Every block miss takes a new MSHR

@@ -9,8 +9,12 @@ module plc_miss_engine
     input  logic                         rst_ni,
     input  logic                         mshr_valid_i,
     input  mshr_alloc_t                  mshr_alloc_i,
+    input  logic                         mshr_defer_i,
     output logic                         mshr_ready_o,
     output logic        [    MSHR_W-1:0] mshr_alloc_idx_o,
+    input  logic                         place_valid_i,
+    input  logic        [    MSHR_W-1:0] place_mshr_i,
+    input  logic        [    SLOT_W-1:0] place_start_i,
     input  logic                         cam_query_valid_i,
     input  cam_query_t                   cam_query_i,
     output cam_result_t                  cam_result_o,
@@ -93,6 +97,20 @@ module plc_miss_engine
 
   always_ff @(posedge clk_i) begin
     if (alloc) op_q[alloc_idx] <= mshr_alloc_i;
+    if (place_valid_i) op_q[place_mshr_i].start <= place_start_i;
+  end
+
+  // Track placement. A deferred allocation knows its lines but not its slots, so its far
+  // reads start at once and its near operations wait for the placement.
+  logic [MSHRS-1:0] placed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_q <= '0;
+    end else begin
+      if (alloc) placed_q[alloc_idx] <= !mshr_defer_i;
+      if (place_valid_i) placed_q[place_mshr_i] <= 1'b1;
+    end
   end
 
   // Track age, with bit j of row m set when MSHR j is older than MSHR m
@@ -222,17 +240,28 @@ module plc_miss_engine
   );
 
   // Park returned fills
+  // A fill can return before its placement, so it is parked with its offset from the start
+  // slot, and the start is added when the fill is taken.
   logic [MSHRS-1:0] fill_ok;
   logic cand_valid;
   logic [MSHR_W-1:0] cand_mshr;
   logic [FRB_IDX_W-1:0] cand_frb;
+  logic [SLOT_W-1:0] cand_offset;
   logic [SLOT_W-1:0] cand_slot;
   logic cand_take;
+  mshr_alloc_t [MSHRS-1:0] fill_op;
+
+  always_comb begin
+    fill_op = op_q;
+    for (int m = 0; m < MSHRS; m++) fill_op[m].start = '0;
+  end
+
+  assign cand_slot = cand_offset + op_q[cand_mshr].start;
 
   plc_mshr_fill u_fill (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .op_i            (op_q),
+      .op_i            (fill_op),
       .live_i          (busy_q),
       .far_fill_valid_i(far_fill_valid_i),
       .far_fill_i      (far_fill_i),
@@ -241,14 +270,14 @@ module plc_miss_engine
       .cand_valid_o    (cand_valid),
       .cand_mshr_o     (cand_mshr),
       .cand_frb_o      (cand_frb),
-      .cand_slot_o     (cand_slot)
+      .cand_slot_o     (cand_offset)
   );
 
   // Hand near operations
   logic [MSHRS-1:0] go;
   logic [MSHRS-1:0] near_idle;
 
-  assign go = chain_mshr_go_i & busy_q;
+  assign go = chain_mshr_go_i & busy_q & placed_q;
 
   plc_mshr_near u_near (
       .clk_i        (clk_i),
@@ -355,9 +384,11 @@ module plc_miss_engine
   assign busy_o = busy_q;
 
   // Report to the set chain
-  assign chain_mshr_alloc_o = alloc;
-  assign chain_mshr_idx_o = alloc_idx;
-  assign chain_set_o = mshr_alloc_i.set;
+  // A deferred MSHR joins the chain with its placement, together with its victim group. No
+  // other decision of its set is taken in between.
+  assign chain_mshr_alloc_o = (alloc && !mshr_defer_i) || place_valid_i;
+  assign chain_mshr_idx_o = place_valid_i ? place_mshr_i : alloc_idx;
+  assign chain_set_o = place_valid_i ? op_q[place_mshr_i].set : mshr_alloc_i.set;
   assign chain_mshr_done_o = chain_done;
 
   // Check interfaces
@@ -368,6 +399,9 @@ module plc_miss_engine
   `PLC_ASSERT(a_held_range,
               hold_insert_i |-> held_q[hold_insert_mshr_i] <= (HOLD_IDX_W + 1)'(HOLD_ENTRIES))
   `PLC_ASSERT(a_go_only_live, (chain_mshr_go_i & ~busy_q) == '0)
+  `PLC_ASSERT(a_place_deferred, place_valid_i |-> busy_q[place_mshr_i] && !placed_q[place_mshr_i])
+  `PLC_ASSERT(a_place_alone, place_valid_i |-> !(alloc && !mshr_defer_i))
+  `PLC_ASSERT(a_go_placed, (chain_mshr_go_i & busy_q & ~placed_q) == '0)
   `PLC_ASSERT(a_hit_only_live, cam_query_valid_i |-> (cam_hit & ~busy_q) == '0)
   `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
   `PLC_ASSERT(a_chained_ready, (chained_q & busy_q & ~op_ready_q) == '0)

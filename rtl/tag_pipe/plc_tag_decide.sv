@@ -10,7 +10,7 @@ module plc_tag_decide
     input  logic          [SLICE_W-1:0] slice_id_i,
     input  logic          [ ADDR_W-1:0] maint_lo_i,
     input  logic          [ ADDR_W-1:0] maint_hi_i,
-    input  cfg_t                        cfg_i,
+    input  logic          [  2:0][ 7:0] thresh_i,
     // request waiting in S3
     input  logic                        start_i,
     input  pipe_req_t                   req_i,
@@ -18,18 +18,7 @@ module plc_tag_decide
     input  logic                        resident_i,
     input  logic          [  WAY_W-1:0] way_i,
     input  line_vec_t                   repair_drop_i,
-    input  logic                        updates_drained_i,
-    // predictor lookup
-    output logic                        pred_lookup_valid_o,
-    output pred_key_t                   pred_lookup_key_o,
-    input  logic                        pred_lookup_ready_i,
-    input  logic                        pred_result_valid_i,
-    input  pred_result_t                pred_result_i,
-    // victim selector
-    output logic                        vsel_valid_o,
-    output vsel_req_t                   vsel_req_o,
-    input  logic                        vsel_valid_i,
-    input  vsel_result_t                vsel_result_i,
+    // block-miss selector
     output logic                        bm_valid_o,
     output bm_req_t                     bm_req_o,
     input  logic                        bm_valid_i,
@@ -50,10 +39,8 @@ module plc_tag_decide
     output pred_update_t  [     TAGS:0] batch_o
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     IDLE,
-    LOOKUP,
-    PREDICT,
     SELECT,
     BUILD,
     DONE
@@ -70,13 +57,11 @@ module plc_tag_decide
   /* verilator lint_on UNUSEDSIGNAL */
   tag_set_t set_q;
   logic [WAY_W-1:0] way_q;
-  logic [1:0] kind_q;  // 0 super-block miss, 1 block miss, 2 maintenance, 3 repair
+  logic [1:0] kind_q;  // 1 block miss, 2 maintenance, 3 repair
   logic resident_q;
   size_vec_t size_q;
   logic [TAGS-1:0][TAGS-1:0] before_q;
   logic [TAGS-1:0] in_range_q;
-  line_vec_t footprint_q;
-  logic pred_hit_q;
 
   // Decided layout
   tag_set_t set_out_q;
@@ -109,32 +94,11 @@ module plc_tag_decide
     end
     if (req_i.kind == REQ_MAINT) kind_now = 2'd2;
     else if (req_i.kind == REQ_REPAIR) kind_now = 2'd3;
-    else if (resident_i) kind_now = 2'd1;
-    else kind_now = 2'd0;
+    else kind_now = 2'd1;
   end
 
-  // Requests to the predictor and the selector
-  line_vec_t footprint_now;
-
+  // Request to the block-miss selector
   always_comb begin
-    footprint_now = pred_result_i.hit ? pred_result_i.footprint : cfg_i.default_fp;
-    footprint_now[req_q.line] = 1'b1;
-
-    pred_lookup_valid_o = updates_drained_i && ((state_q == IDLE && start_i &&
-                                                 kind_now == 2'd0) || state_q == LOOKUP);
-    pred_lookup_key_o = (state_q == IDLE) ? pred_key(req_i.hint, req_i.line) :
-        pred_key(req_q.hint, req_q.line);
-
-    vsel_valid_o = state_q == PREDICT && pred_result_valid_i;
-    vsel_req_o.policy = cfg_i.policy;
-    vsel_req_o.need = (SLOT_W + 1)'(count_of(footprint_now));
-    for (int i = 0; i < TAGS; i++) begin
-      vsel_req_o.valid[i] = set_q.way[i].valid;
-      vsel_req_o.start[i] = set_q.way[i].start;
-      vsel_req_o.size[i]  = (SLOT_W + 1)'(size_q[i]);
-      vsel_req_o.rank[i]  = set_q.rank[i];
-    end
-
     bm_valid_o   = state_q == IDLE && start_i && kind_now == 2'd1;
     bm_req_o.way = way_i;
     for (int i = 0; i < TAGS; i++) begin
@@ -149,17 +113,9 @@ module plc_tag_decide
     state_d = state_q;
     unique case (state_q)
       IDLE: begin
-        if (start_i) begin
-          if (kind_now[1]) state_d = BUILD;
-          else if (kind_now == 2'd1) state_d = SELECT;
-          else if (pred_lookup_valid_o && pred_lookup_ready_i) state_d = PREDICT;
-          else state_d = LOOKUP;
-        end
+        if (start_i) state_d = kind_now[1] ? BUILD : SELECT;
       end
-      LOOKUP: if (pred_lookup_valid_o && pred_lookup_ready_i) state_d = PREDICT;
-      PREDICT: if (pred_result_valid_i) state_d = SELECT;
-      SELECT:
-      if ((kind_q == 2'd0 && vsel_valid_i) || (kind_q == 2'd1 && bm_valid_i)) state_d = DONE;
+      SELECT: if (bm_valid_i) state_d = DONE;
       BUILD: state_d = DONE;
       DONE: if (finish_i) state_d = IDLE;
       default: state_d = IDLE;
@@ -181,10 +137,6 @@ module plc_tag_decide
       size_q     <= size_now;
       before_q   <= before_now;
       in_range_q <= in_range_now;
-    end
-    if (state_q == PREDICT && pred_result_valid_i) begin
-      footprint_q <= footprint_now;
-      pred_hit_q  <= pred_result_i.hit;
     end
   end
 
@@ -227,22 +179,17 @@ module plc_tag_decide
   pred_update_t [TAGS:0] batch_new;
   logic group_needed_new;
 
-  assign layout_en = (state_q == SELECT && ((kind_q == 2'd0 && vsel_valid_i) ||
-                                            (kind_q == 2'd1 && bm_valid_i))) || state_q == BUILD;
+  assign layout_en = (state_q == SELECT && bm_valid_i) || state_q == BUILD;
 
   always_comb begin
     set_new = set_q;
     demand_state = (req_q.kind == REQ_WRITE) ? LS_DIRTY : LS_CLEAN;
     below_line = line_vec_t'((SB_LINES'(1) << req_q.line) - SB_LINES'(1));
 
-    // Pick victims and the owner of the demanded line
+    // Pick victims
     evict = '0;
     owner = way_q;
     unique case (kind_q)
-      2'd0: begin
-        evict = vsel_result_i.evict;
-        owner = vsel_result_i.way;
-      end
       2'd1: begin
         if (bm_result_i.bm_case == BM_EVICT) evict[bm_result_i.neighbor] = 1'b1;
       end
@@ -257,7 +204,6 @@ module plc_tag_decide
       for (int j = 0; j < TAGS; j++) begin
         if (evict[j] && set_q.rank[j] < set_q.rank[i]) rank = rank - 1'b1;
       end
-      if (kind_q == 2'd0) rank = rank + 1'b1;
       if (kind_q == 2'd1 && set_q.rank[i] < set_q.rank[way_q]) rank = rank + 1'b1;
       set_new.rank[i] = RANK_W'(rank);
       victim_dirty[i] = |(dirty_of(set_q.way[i].state) & ~repair_mask[i]);
@@ -270,18 +216,6 @@ module plc_tag_decide
     // Place the demanded line
     owner_present_old = present_of(set_q.way[way_q].state);
     owner_start = set_q.way[way_q].start;
-    if (kind_q == 2'd0) begin
-      owner_present_old = footprint_q;
-      owner_start = vsel_result_i.place;
-      set_new.way[owner].valid = 1'b1;
-      set_new.way[owner].tag = req_q.tag;
-      set_new.way[owner].start = vsel_result_i.place;
-      set_new.way[owner].level = '0;
-      set_new.way[owner].key = pred_key(req_q.hint, req_q.line);
-      for (int j = 0; j < SB_LINES; j++) begin
-        set_new.way[owner].state[j] = footprint_q[j] ? LS_FETCHED : LS_ABSENT;
-      end
-    end
     if (!kind_q[1]) begin
       set_new.way[owner].state[req_q.line] = demand_state;
       set_new.rank[owner] = '0;
@@ -293,7 +227,7 @@ module plc_tag_decide
     // Check the early update
     owner_present_new = present_of(set_new.way[owner].state);
     owner_used = count_of(used_of(set_new.way[owner].state));
-    owner_level = level_for(owner_used, cfg_i.thresh);
+    owner_level = level_for(owner_used, thresh_i);
     if (!kind_q[1] && owner_level > set_new.way[owner].level) begin
       set_new.way[owner].level = owner_level;
     end
@@ -327,8 +261,7 @@ module plc_tag_decide
 
     // Fetch and hand-off records
     fetch = '0;
-    if (kind_q == 2'd0) fetch = footprint_q;
-    else if (kind_q == 2'd1) fetch[req_q.line] = 1'b1;
+    if (kind_q == 2'd1) fetch[req_q.line] = 1'b1;
     if (req_q.kind == REQ_WRITE && req_q.full) fetch[req_q.line] = 1'b0;
 
     mshr_new = '0;
@@ -338,21 +271,17 @@ module plc_tag_decide
     mshr_new.present = owner_present_new;
     mshr_new.fetch = fetch;
     mshr_new.line = req_q.line;
-    if (kind_q == 2'd0) begin
-      mshr_new.kind = OP_FILL;
-    end else begin
-      unique case (bm_result_i.bm_case)
-        BM_RELOCATE: mshr_new.kind = OP_RELOCATE;
-        BM_EVICT: mshr_new.kind = OP_EVICT_NB;
-        default: mshr_new.kind = OP_GROW;
-      endcase
-      if (bm_result_i.bm_case != BM_GROW) begin
-        mshr_new.nb_tag = set_q.way[bm_result_i.neighbor].tag;
-        mshr_new.nb_old_start = set_q.way[bm_result_i.neighbor].start;
-        mshr_new.nb_present = present_of(set_q.way[bm_result_i.neighbor].state);
-      end
-      if (bm_result_i.bm_case == BM_RELOCATE) mshr_new.nb_new_start = bm_result_i.new_start;
+    unique case (bm_result_i.bm_case)
+      BM_RELOCATE: mshr_new.kind = OP_RELOCATE;
+      BM_EVICT: mshr_new.kind = OP_EVICT_NB;
+      default: mshr_new.kind = OP_GROW;
+    endcase
+    if (bm_result_i.bm_case != BM_GROW) begin
+      mshr_new.nb_tag = set_q.way[bm_result_i.neighbor].tag;
+      mshr_new.nb_old_start = set_q.way[bm_result_i.neighbor].start;
+      mshr_new.nb_present = present_of(set_q.way[bm_result_i.neighbor].state);
     end
+    if (bm_result_i.bm_case == BM_RELOCATE) mshr_new.nb_new_start = bm_result_i.new_start;
 
     group_new = '0;
     group_new.set = req_q.set;
@@ -363,7 +292,6 @@ module plc_tag_decide
       group_new.victim[i].dirty = dirty_of(set_q.way[i].state) & ~repair_mask[i];
     end
     unique case (kind_q)
-      2'd0: group_new.mask = evict & victim_dirty;
       2'd1: group_new.mask = evict;
       2'd2: group_new.mask = req_q.maint_flush ? (evict & victim_dirty) : '0;
       default: group_new.mask = evict & victim_dirty;
@@ -399,13 +327,6 @@ module plc_tag_decide
     events_new.lines_unused = unused_sum;
     events_new.hole_delta = (SLOT_W + 6)'(freed_sum);
     unique case (kind_q)
-      2'd0: begin
-        trace_new.kind = TRACE_SB_MISS;
-        events_new.sb_miss = 1'b1;
-        events_new.pred_hit = pred_hit_q;
-        events_new.pred_miss = !pred_hit_q;
-        events_new.hole_delta = events_new.hole_delta - (SLOT_W + 6)'(count_of(footprint_q));
-      end
       2'd1: begin
         unique case (bm_result_i.bm_case)
           BM_RELOCATE: begin
@@ -439,8 +360,7 @@ module plc_tag_decide
     if (!kind_q[1]) begin
       batch_valid_new[TAGS-1:0] = listed;
       batch_new[TAGS-1:0] = listed_update;
-      if (kind_q == 2'd0) batch_valid_new[TAGS] = owner_level != '0;
-      else batch_valid_new[TAGS] = owner_level > set_q.way[owner].level;
+      batch_valid_new[TAGS] = owner_level > set_q.way[owner].level;
       batch_new[TAGS].key  = set_new.way[owner].key;
       batch_new[TAGS].used = used_of(set_new.way[owner].state);
     end
@@ -476,11 +396,9 @@ module plc_tag_decide
   assign batch_o        = batch_q;
 
   `PLC_ASSERT(a_finish_when_done, finish_i |-> state_q == DONE)
-  `PLC_ASSERT(a_no_stray_vsel, vsel_valid_i |-> state_q == SELECT && kind_q == 2'd0)
   `PLC_ASSERT(a_no_stray_bm, bm_valid_i |-> state_q == SELECT && kind_q == 2'd1)
-  `PLC_ASSERT(a_no_stray_pred, pred_result_valid_i |-> state_q == PREDICT)
-  `PLC_ASSERT(a_evict_valid, layout_en |-> (evict & ~vsel_req_o.valid) == '0)
-  `PLC_ASSERT(a_new_way_free,
-              layout_en && kind_q == 2'd0 |-> !set_q.way[owner].valid || evict[owner])
+  `PLC_ASSERT(a_evict_valid, layout_en |-> (evict & ~bm_req_o.valid) == '0)
+  `PLC_ASSERT(a_resident_miss, start_i && req_i.kind != REQ_MAINT && req_i.kind != REQ_REPAIR
+              |-> resident_i)
 
 endmodule

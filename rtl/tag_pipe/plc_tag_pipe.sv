@@ -40,12 +40,17 @@ module plc_tag_pipe
     // structural decision
     output logic                        mshr_valid_o,
     output mshr_alloc_t                 mshr_alloc_o,
+    output logic                        mshr_defer_o,
     input  logic                        mshr_ready_i,
     input  logic          [ MSHR_W-1:0] mshr_alloc_idx_i,
     input  logic          [  MSHRS-1:0] mshr_busy_i,
     output logic                        group_valid_o,
     output victim_group_t               group_o,
     input  logic                        group_ready_i,
+    // placement of a super-block miss
+    output logic                        place_valid_o,
+    output logic          [ MSHR_W-1:0] place_mshr_o,
+    output logic          [ SLOT_W-1:0] place_start_o,
     // predictor
     output logic                        pred_lookup_valid_o,
     output pred_key_t                   pred_lookup_key_o,
@@ -74,6 +79,8 @@ module plc_tag_pipe
 );
 
   localparam int unsigned INDEX_W = $clog2(BANK_SETS);
+  localparam int unsigned UPD_RECORDS = 4;
+  localparam int unsigned UPD_REC_W = $clog2(UPD_RECORDS);
 
   function automatic logic ranks_ok(input tag_set_t set);
     logic [TAGS-1:0] seen;
@@ -119,6 +126,7 @@ module plc_tag_pipe
   tag_set_t s3_set_q;
   logic s3_hit_q;
   logic s3_struct_q;
+  logic s3_miss_q;
   logic s3_resident_q;
   logic [WAY_W-1:0] s3_way_q;
 
@@ -131,6 +139,7 @@ module plc_tag_pipe
   logic s1_fire;
   logic s2_free;
   logic s2_fire;
+  logic s2_wait;
   logic s3_fin;
   logic s3_free;
   logic s4_free;
@@ -138,11 +147,20 @@ module plc_tag_pipe
   logic dec_base;
   logic dec_done;
   logic s3_writes;
+  logic s3_bank_write;
   tag_set_t s3_set_out;
+
+  // Placement unit
+  logic place_busy;
+  logic place_ready;
+  logic place_finish;
+  logic [SET_W-1:0] place_set_idx;
+  tag_set_t place_set;
 
   // Banks
   logic [BANKS-1:0] bank_rd_en;
   logic [BANKS-1:0] bank_wr_en;
+  logic [BANKS-1:0] bank_place_wr;
   logic [BANKS-1:0] bank_fwd_hit;
   logic [BANKS-1:0] bank_busy;
   tag_set_t [BANKS-1:0] bank_rd_data;
@@ -162,9 +180,12 @@ module plc_tag_pipe
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign bank_inflight[b] =
         2'(s2_valid_q && s2_reads && s2_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
-        2'(s3_valid_q && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b));
+        2'(s3_valid_q && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
+        2'(place_busy && place_set_idx[BANK_W-1:0] == BANK_W'(b));
     assign bank_rd_en[b] = s1_fire && s1_read && pipe_req_i.set[BANK_W-1:0] == BANK_W'(b);
-    assign bank_wr_en[b] = s3_fin && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b);
+    assign bank_place_wr[b] = place_finish && place_set_idx[BANK_W-1:0] == BANK_W'(b);
+    assign bank_wr_en[b] = bank_place_wr[b] ||
+        (s3_fin && s3_bank_write && s3_req_q.set[BANK_W-1:0] == BANK_W'(b));
 
     plc_tag_bank u_bank (
         .clk_i       (clk_i),
@@ -175,8 +196,9 @@ module plc_tag_pipe
         .rd_index_i  (pipe_req_i.set[SET_W-1:BANK_W]),
         .rd_data_o   (bank_rd_data[b]),
         .wr_en_i     (bank_wr_en[b]),
-        .wr_index_i  (s3_req_q.set[SET_W-1:BANK_W]),
-        .wr_data_i   (s3_set_out),
+        .wr_index_i  (bank_place_wr[b] ? place_set_idx[SET_W-1:BANK_W] :
+                                         s3_req_q.set[SET_W-1:BANK_W]),
+        .wr_data_i   (bank_place_wr[b] ? place_set : s3_set_out),
         .fwd_index_i (s2_req_q.set[SET_W-1:BANK_W]),
         .fwd_hit_o   (bank_fwd_hit[b]),
         .fwd_data_o  (bank_fwd_data[b]),
@@ -187,14 +209,17 @@ module plc_tag_pipe
 
   // S2 set with forwarding
   logic s3_fwd;
+  logic place_fwd;
   tag_set_t s2_set;
 
-  assign s3_fwd = s3_valid_q && (s3_hit_q || (s3_struct_q && dec_done)) &&
+  assign s3_fwd = s3_valid_q && (s3_hit_q || (s3_struct_q && !s3_miss_q && dec_done)) &&
       s3_req_q.set == s2_req_q.set;
+  assign place_fwd = place_finish && place_set_idx == s2_req_q.set;
 
   always_comb begin
     s2_set = s2_fresh_q ? bank_rd_data[s2_req_q.set[BANK_W-1:0]] : s2_data_q;
     if (s3_fwd) s2_set = s3_set_out;
+    else if (place_fwd) s2_set = place_set;
     else if (bank_fwd_hit[s2_req_q.set[BANK_W-1:0]])
       s2_set = bank_fwd_data[s2_req_q.set[BANK_W-1:0]];
   end
@@ -232,8 +257,13 @@ module plc_tag_pipe
     end
   end
 
+  // Keep a request of a set with a layout still to come in S2, where the placement write
+  // reaches it through the forward. In S3 it would carry a stale set.
+  assign s2_wait = s2_reads &&
+      ((s3_valid_q && s3_miss_q && s3_req_q.set == s2_req_q.set) ||
+       (place_busy && !place_finish && place_set_idx == s2_req_q.set));
   assign s2_free = !s2_valid_q || s2_fire;
-  assign s2_fire = s2_valid_q && s3_free;
+  assign s2_fire = s2_valid_q && s3_free && !s2_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,9 +309,136 @@ module plc_tag_pipe
   assign cam_query_o.sb    = {s3_req_q.tag, s3_req_q.set};
   assign cam_query_o.line  = s3_req_q.line;
 
-  // Structural decision unit
+  // Predictor lookup ahead of S3
+  typedef enum logic [1:0] {
+    FP_NEED,
+    FP_WAIT,
+    FP_READY
+  } fp_state_e;
+
   logic upd_space;
   logic upd_drained;
+  logic upd_push;
+  logic upd_push_any;
+  logic [TAGS:0] upd_push_valid;
+  pred_update_t [TAGS:0] upd_push_update;
+  logic [UPD_REC_W-1:0] upd_reserve_idx;
+  logic s3_alloc;
+  logic s2_miss;
+  logic early_lookup;
+  logic s3_lookup;
+  fp_state_e s3_fp_q;
+  pred_result_t s3_pred_q;
+  pred_result_t s3_pred;
+  logic s3_fp_ready;
+  line_vec_t s3_footprint;
+
+  // Look up at S2 only when every older update has reached the predictor. Otherwise the
+  // lookup waits in S3 until the queue has drained.
+  assign s2_miss = s2_access && !s2_resident;
+  assign early_lookup = s2_fire && s2_miss && upd_drained && !upd_push_any && !s3_alloc;
+  assign s3_lookup = s3_valid_q && s3_miss_q && s3_fp_q == FP_NEED && upd_drained;
+  assign pred_lookup_valid_o = early_lookup || s3_lookup;
+  assign pred_lookup_key_o = s3_lookup ? pred_key(s3_req_q.hint, s3_req_q.line) :
+      pred_key(s2_req_q.hint, s2_req_q.line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_fp_q <= FP_NEED;
+    end else if (s2_fire) begin
+      s3_fp_q <= (early_lookup && pred_lookup_ready_i) ? FP_WAIT : FP_NEED;
+    end else if (s3_lookup && pred_lookup_ready_i) begin
+      s3_fp_q <= FP_WAIT;
+    end else if (s3_fp_q == FP_WAIT && pred_result_valid_i) begin
+      s3_fp_q <= FP_READY;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_fp_q == FP_WAIT && pred_result_valid_i) s3_pred_q <= pred_result_i;
+  end
+
+  // Footprint of the miss, taken from the result in its arrival cycle
+  always_comb begin
+    s3_fp_ready = s3_fp_q == FP_READY || (s3_fp_q == FP_WAIT && pred_result_valid_i);
+    s3_pred = (s3_fp_q == FP_READY) ? s3_pred_q : pred_result_i;
+    s3_footprint = s3_pred.hit ? s3_pred.footprint : cfg_q.default_fp;
+    s3_footprint[s3_req_q.line] = 1'b1;
+  end
+
+  // Allocate a super-block miss in S3
+  logic s3_alloc_base;
+  mshr_alloc_t miss_op;
+
+  assign s3_alloc_base = s3_valid_q && s3_miss_q && s3_fp_ready && !place_busy && upd_space;
+  assign s3_alloc = s3_alloc_base && mshr_ready_i;
+
+  always_comb begin
+    miss_op = '0;
+    miss_op.kind = OP_FILL;
+    miss_op.set = s3_req_q.set;
+    miss_op.tag = s3_req_q.tag;
+    miss_op.present = s3_footprint;
+    miss_op.fetch = s3_footprint;
+    miss_op.line = s3_req_q.line;
+    if (s3_req_q.kind == REQ_WRITE && s3_req_q.full) miss_op.fetch[s3_req_q.line] = 1'b0;
+  end
+
+  // Place the super-block miss off the pipeline
+  logic place_group_needed;
+  victim_group_t place_group;
+  hold_req_t place_hold;
+  trace_t place_trace;
+  pipe_events_t place_events;
+  logic [UPD_REC_W-1:0] place_record;
+  logic [TAGS:0] place_batch_valid;
+  pred_update_t [TAGS:0] place_batch;
+
+  plc_tag_place #(
+      .REC_W(UPD_REC_W)
+  ) u_place (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (s3_alloc),
+      .req_i         (s3_req_q),
+      .set_i         (s3_set_q),
+      .footprint_i   (s3_footprint),
+      .pred_hit_i    (s3_pred.hit),
+      .policy_i      (cfg_q.policy),
+      .thresh_i      (cfg_q.thresh),
+      .mshr_i        (mshr_alloc_idx_i),
+      .record_i      (upd_reserve_idx),
+      .order_i       (order_q),
+      .busy_o        (place_busy),
+      .set_idx_o     (place_set_idx),
+      .vsel_valid_o  (vsel_valid_o),
+      .vsel_req_o    (vsel_req_o),
+      .vsel_valid_i  (vsel_valid_i),
+      .vsel_result_i (vsel_result_i),
+      .ready_o       (place_ready),
+      .finish_i      (place_finish),
+      .set_o         (place_set),
+      .mshr_o        (place_mshr_o),
+      .place_o       (place_start_o),
+      .group_needed_o(place_group_needed),
+      .group_o       (place_group),
+      .hold_o        (place_hold),
+      .trace_o       (place_trace),
+      .events_o      (place_events),
+      .record_o      (place_record),
+      .batch_valid_o (place_batch_valid),
+      .batch_o       (place_batch)
+  );
+
+  // The placement finishes in one cycle: bank write, victim group, held request, update
+  // batch and placement message. It has the bank port and the hold output first.
+  logic s4_holding;
+
+  assign place_finish = place_ready && !s4_holding && hold_ready_i &&
+      (!place_group_needed || group_ready_i);
+  assign place_valid_o = place_finish;
+
+  // Decide block misses, maintenance and repair steps in one step
   logic dec_finish;
   tag_set_t dec_set;
   logic dec_mshr_needed;
@@ -296,45 +453,35 @@ module plc_tag_pipe
   pred_update_t [TAGS:0] dec_batch;
 
   plc_tag_decide u_decide (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .slice_id_i         (slice_id_i),
-      .maint_lo_i         (maint_lo_i),
-      .maint_hi_i         (maint_hi_i),
-      .cfg_i              (cfg_q),
-      .start_i            (s3_valid_q && s3_struct_q && !dec_done),
-      .req_i              (s3_req_q),
-      .set_i              (s3_set_q),
-      .resident_i         (s3_resident_q),
-      .way_i              (s3_way_q),
-      .repair_drop_i      (repair_drop_i),
-      .updates_drained_i  (upd_drained),
-      .pred_lookup_valid_o(pred_lookup_valid_o),
-      .pred_lookup_key_o  (pred_lookup_key_o),
-      .pred_lookup_ready_i(pred_lookup_ready_i),
-      .pred_result_valid_i(pred_result_valid_i),
-      .pred_result_i      (pred_result_i),
-      .vsel_valid_o       (vsel_valid_o),
-      .vsel_req_o         (vsel_req_o),
-      .vsel_valid_i       (vsel_valid_i),
-      .vsel_result_i      (vsel_result_i),
-      .bm_valid_o         (bm_valid_o),
-      .bm_req_o           (bm_req_o),
-      .bm_valid_i         (bm_valid_i),
-      .bm_result_i        (bm_result_i),
-      .done_o             (dec_done),
-      .finish_i           (dec_finish),
-      .set_o              (dec_set),
-      .mshr_needed_o      (dec_mshr_needed),
-      .mshr_o             (dec_mshr),
-      .group_needed_o     (dec_group_needed),
-      .group_o            (dec_group),
-      .hold_needed_o      (dec_hold_needed),
-      .hold_o             (dec_hold),
-      .trace_o            (dec_trace),
-      .events_o           (dec_events),
-      .batch_valid_o      (dec_batch_valid),
-      .batch_o            (dec_batch)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slice_id_i     (slice_id_i),
+      .maint_lo_i     (maint_lo_i),
+      .maint_hi_i     (maint_hi_i),
+      .thresh_i       (cfg_q.thresh),
+      .start_i        (s3_valid_q && s3_struct_q && !s3_miss_q && !dec_done),
+      .req_i          (s3_req_q),
+      .set_i          (s3_set_q),
+      .resident_i     (s3_resident_q),
+      .way_i          (s3_way_q),
+      .repair_drop_i  (repair_drop_i),
+      .bm_valid_o     (bm_valid_o),
+      .bm_req_o       (bm_req_o),
+      .bm_valid_i     (bm_valid_i),
+      .bm_result_i    (bm_result_i),
+      .done_o         (dec_done),
+      .finish_i       (dec_finish),
+      .set_o          (dec_set),
+      .mshr_needed_o  (dec_mshr_needed),
+      .mshr_o         (dec_mshr),
+      .group_needed_o (dec_group_needed),
+      .group_o        (dec_group),
+      .hold_needed_o  (dec_hold_needed),
+      .hold_o         (dec_hold),
+      .trace_o        (dec_trace),
+      .events_o       (dec_events),
+      .batch_valid_o  (dec_batch_valid),
+      .batch_o        (dec_batch)
   );
 
   // Hand-off of a decision
@@ -342,26 +489,37 @@ module plc_tag_pipe
   logic dec_group_ok;
   logic dec_hold_ok;
 
-  // The three hand-offs of a decision complete in one cycle, so each valid waits for the
-  // other two readies. None of those readies may depend on these valids.
-  assign dec_base = s3_valid_q && s3_struct_q && dec_done && !s4_valid_q && upd_space;
+  // A one-step decision waits for the placement in flight, so that traces, set chain
+  // entries and the hold output stay in decision order.
+  assign dec_base = s3_valid_q && s3_struct_q && !s3_miss_q && dec_done && !s4_valid_q &&
+      upd_space && !place_busy;
   assign dec_mshr_ok = !dec_mshr_needed || mshr_ready_i;
   assign dec_group_ok = !dec_group_needed || group_ready_i;
   assign dec_hold_ok = !dec_hold_needed || hold_ready_i;
   // Raise the three hand-offs only together, once every receiver is ready, so none of them
   // is ever left waiting on a withdrawn decision. No receiver's ready depends on its valid.
   assign dec_finish = dec_base && dec_mshr_ok && dec_group_ok && dec_hold_ok;
-  assign mshr_valid_o = dec_finish && dec_mshr_needed;
-  assign group_valid_o = dec_finish && dec_group_needed;
-  assign mshr_alloc_o = dec_mshr;
-  assign group_o = dec_group;
+  assign mshr_valid_o = s3_alloc || (dec_finish && dec_mshr_needed);
+  assign mshr_alloc_o = s3_miss_q ? miss_op : dec_mshr;
+  assign mshr_defer_o = s3_miss_q;
+  assign group_valid_o = (place_finish && place_group_needed) ||
+      (dec_finish && dec_group_needed);
+  assign group_o = place_busy ? place_group : dec_group;
 
   // S3 completion
+  // A hit waits while the placement writes its bank, and it stays out of S4 while the
+  // placement waits for the hold output.
+  logic hit_blocked;
+
+  assign hit_blocked = place_ready &&
+      (!place_finish || place_set_idx[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0]);
   assign s3_writes = s3_hit_q || s3_struct_q;
+  assign s3_bank_write = s3_hit_q || (s3_struct_q && !s3_miss_q);
   assign s3_set_out = s3_struct_q ? dec_set : s3_hit_out;
 
   always_comb begin
-    if (s3_hit_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_early);
+    if (s3_hit_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_early) && !hit_blocked;
+    else if (s3_miss_q) s3_fin = s3_alloc;
     else if (s3_struct_q) s3_fin = dec_finish;
     else s3_fin = s3_valid_q;
   end
@@ -382,6 +540,7 @@ module plc_tag_pipe
       s3_set_q      <= s2_set_new;
       s3_hit_q      <= s2_hit;
       s3_struct_q   <= s2_struct;
+      s3_miss_q     <= s2_access && !s2_resident;
       s3_resident_q <= s2_resident;
       s3_way_q      <= s2_way;
     end
@@ -416,6 +575,7 @@ module plc_tag_pipe
   logic s4_error;
 
   assign s4_hold = s4_hold_q && mshr_busy_i[s4_req_q.mshr];
+  assign s4_holding = s4_valid_q && s4_hold;
   assign s4_error = !s4_req_q.full && (s4_req_q.failed || s4_failed_i);
   assign s4_query_o = '{sb: s4_req_q.sb, line: s4_req_q.line};
 
@@ -425,9 +585,12 @@ module plc_tag_pipe
     fail_valid_o = s4_valid_q && !s4_hold && s4_error;
     fail_o.write = s4_req_q.req.write;
     fail_o.index = s4_req_q.req.index;
-    hold_valid_o = s4_valid_q && s4_hold;
+    hold_valid_o = s4_holding;
     hold_req_o   = s4_req_q;
-    if (!s4_valid_q) begin
+    if (place_ready && !s4_holding) begin
+      hold_valid_o = place_finish;
+      hold_req_o = place_hold;
+    end else if (!s4_valid_q) begin
       hold_valid_o = dec_finish && dec_hold_needed;
       hold_req_o = dec_hold;
       hold_req_o.mshr = mshr_alloc_idx_i;
@@ -464,12 +627,9 @@ module plc_tag_pipe
   assign repair_done_idx_o = s3_req_q.record;
 
   // Predictor updates
-  logic upd_push;
-  logic [TAGS:0] upd_push_valid;
-  pred_update_t [TAGS:0] upd_push_update;
-
+  // A super-block miss reserves its record at allocation, and the placement fills it.
   always_comb begin
-    upd_push = s3_fin && (s3_hit_q || s3_struct_q);
+    upd_push = s3_fin && s3_bank_write;
     upd_push_valid = dec_batch_valid;
     upd_push_update = dec_batch;
     if (!s3_struct_q) begin
@@ -483,12 +643,22 @@ module plc_tag_pipe
     end
   end
 
-  plc_tag_updates u_updates (
+  assign upd_push_any = upd_push && upd_push_valid != '0;
+
+  plc_tag_updates #(
+      .RECORDS(UPD_RECORDS)
+  ) u_updates (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (upd_push),
       .push_valid_i  (upd_push_valid),
       .push_update_i (upd_push_update),
+      .reserve_i     (s3_alloc),
+      .reserve_idx_o (upd_reserve_idx),
+      .fill_i        (place_finish),
+      .fill_idx_i    (place_record),
+      .fill_valid_i  (place_batch_valid),
+      .fill_update_i (place_batch),
       .space_o       (upd_space),
       .drained_o     (upd_drained),
       .update_valid_o(pred_update_valid_o),
@@ -498,6 +668,7 @@ module plc_tag_pipe
 
   // Counters, trace and debug
   pipe_events_t events_q;
+  pipe_events_t events_d;
   logic trace_valid_q;
   trace_t trace_q;
   logic dbg_valid_q;
@@ -511,17 +682,24 @@ module plc_tag_pipe
       dbg_valid_q   <= 1'b0;
       maint_last_q  <= 1'b0;
     end else begin
-      events_q      <= '0;
-      trace_valid_q <= s3_fin && s3_struct_q;
+      events_q      <= events_d;
+      trace_valid_q <= place_finish || dec_finish;
       dbg_valid_q   <= s3_fin && s3_req_q.kind == REQ_DEBUG;
       maint_last_q  <= s3_fin && s3_req_q.kind == REQ_MAINT && s3_req_q.maint_last;
-      if (s3_fin && s3_hit_q) events_q.hit <= 1'b1;
-      if (s3_fin && s3_struct_q) events_q <= dec_events;
     end
   end
 
+  always_comb begin
+    events_d = '0;
+    if (dec_finish) events_d = dec_events;
+    if (place_finish) events_d = place_events;
+    if (s3_fin && s3_hit_q) events_d.hit = 1'b1;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (s3_fin && s3_struct_q) begin
+    if (place_finish) begin
+      trace_q <= place_trace;
+    end else if (dec_finish) begin
       trace_q       <= dec_trace;
       trace_q.order <= order_q;
     end
@@ -545,11 +723,17 @@ module plc_tag_pipe
   `PLC_ASSERT(a_s4_hold_withdrawn, s4_valid_q && s4_hold && !hold_ready_i ##1 !s4_hold |->
                                    !mshr_busy_i[s4_req_q.mshr])
   `PLC_ASSERT(a_one_class, s3_valid_q |-> !(s3_hit_q && s3_struct_q))
-  `PLC_ASSERT(a_ranks_unique, s3_fin && s3_writes |-> ranks_ok(s3_set_out))
+  `PLC_ASSERT(a_ranks_unique, s3_fin && s3_bank_write |-> ranks_ok(s3_set_out))
+  `PLC_ASSERT(a_place_ranks_unique, place_finish |-> ranks_ok(place_set))
   `PLC_ASSERT(a_single_tag_match, s2_valid_q && s2_access |-> $onehot0(s2_match))
   `PLC_ASSERT(a_no_accept_in_init, init_busy_q |-> !pipe_ready_o)
-  `PLC_ASSERT(a_hand_together, mshr_valid_o && mshr_ready_i |-> dec_finish)
-  `PLC_ASSERT(a_group_together, group_valid_o && group_ready_i |-> dec_finish)
+  `PLC_ASSERT(a_hand_together, mshr_valid_o && mshr_ready_i |-> dec_finish || s3_alloc)
+  `PLC_ASSERT(a_group_together, group_valid_o && group_ready_i |-> dec_finish || place_finish)
   `PLC_ASSERT(a_updates_ordered, pred_lookup_valid_o |-> upd_drained)
+  `PLC_ASSERT(a_one_lookup, !(early_lookup && s3_lookup))
+  `PLC_ASSERT(a_result_expected, pred_result_valid_i |-> s3_fp_q == FP_WAIT)
+  `PLC_ASSERT(a_place_not_with_decision, !(place_busy && dec_finish))
+  `PLC_ASSERT(a_place_set_held, place_busy && s3_valid_q && s3_writes |->
+                                s3_req_q.set != place_set_idx)
 
 endmodule

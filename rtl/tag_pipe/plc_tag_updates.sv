@@ -4,12 +4,23 @@
 
 module plc_tag_updates
   import plc_pkg::*;
-(
+#(
+    parameter  int unsigned RECORDS = 4,
+    localparam int unsigned REC_W   = $clog2(RECORDS)
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    // finished batch
     input  logic                  push_i,
     input  logic         [TAGS:0] push_valid_i,
     input  pred_update_t [TAGS:0] push_update_i,
+    // record reserved now and filled later
+    input  logic                  reserve_i,
+    output logic         [ REC_W-1:0] reserve_idx_o,
+    input  logic                  fill_i,
+    input  logic         [ REC_W-1:0] fill_idx_i,
+    input  logic         [TAGS:0] fill_valid_i,
+    input  pred_update_t [TAGS:0] fill_update_i,
     output logic                  space_o,
     output logic                  drained_o,
     output logic                  update_valid_o,
@@ -17,17 +28,18 @@ module plc_tag_updates
     input  logic                  update_ready_i
 );
 
-  localparam int unsigned RECORDS = 2;
   localparam int unsigned PICK_W = $clog2(TAGS + 1);
 
   logic         [RECORDS-1:0][TAGS:0] valid_q;
   pred_update_t [RECORDS-1:0][TAGS:0] update_q;
-  logic                               head_q;
-  logic                               tail_q;
-  logic         [        1:0]         count_q;
+  logic         [RECORDS-1:0]         filled_q;
+  logic         [  REC_W-1:0]         head_q;
+  logic         [  REC_W-1:0]         tail_q;
+  logic         [    REC_W:0]         count_q;
 
   logic         [ PICK_W-1:0]         pick;
   logic         [     TAGS:0]         head_left;
+  logic                               head_ready;
   logic                               pop;
   logic                               push;
 
@@ -41,37 +53,50 @@ module plc_tag_updates
     if (update_valid_o && update_ready_i) head_left[pick] = 1'b0;
   end
 
-  assign update_valid_o = count_q != '0;
+  // Stop at a reserved record until it is filled, so the table is written in decision
+  // order. A filled record without updates is dropped in one cycle.
+  assign head_ready     = count_q != '0 && filled_q[head_q];
+  assign update_valid_o = head_ready && valid_q[head_q] != '0;
   assign update_o       = update_q[head_q][pick];
-  assign pop            = update_valid_o && update_ready_i && head_left == '0;
+  assign pop            = head_ready && head_left == '0;
   assign push           = push_i && push_valid_i != '0;
-  assign space_o        = count_q < 2'(RECORDS);
+  assign space_o        = count_q < (REC_W + 1)'(RECORDS);
+  assign reserve_idx_o  = tail_q;
   // Nothing older is left once the last update is handed, so a lookup can go out with it
-  assign drained_o      = count_q == '0 || (count_q == 2'd1 && pop);
+  assign drained_o      = count_q == '0 || (count_q == (REC_W + 1)'(1) && pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      head_q  <= 1'b0;
-      tail_q  <= 1'b0;
-      count_q <= '0;
+      valid_q  <= '0;
+      filled_q <= '0;
+      head_q   <= '0;
+      tail_q   <= '0;
+      count_q  <= '0;
     end else begin
       if (update_valid_o) valid_q[head_q] <= head_left;
-      if (pop) head_q <= !head_q;
-      if (push) begin
-        valid_q[tail_q] <= push_valid_i;
-        tail_q <= !tail_q;
+      if (pop) head_q <= head_q + 1'b1;
+      if (push || reserve_i) begin
+        valid_q[tail_q]  <= push ? push_valid_i : '0;
+        filled_q[tail_q] <= push;
+        tail_q <= tail_q + 1'b1;
       end
-      count_q <= count_q + 2'(push) - 2'(pop);
+      if (fill_i) begin
+        valid_q[fill_idx_i]  <= fill_valid_i;
+        filled_q[fill_idx_i] <= 1'b1;
+      end
+      count_q <= count_q + (REC_W + 1)'(push || reserve_i) - (REC_W + 1)'(pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (push) update_q[tail_q] <= push_update_i;
+    if (fill_i) update_q[fill_idx_i] <= fill_update_i;
   end
 
-  `PLC_ASSERT(a_push_space, push |-> space_o)
-  `PLC_ASSERT(a_head_nonempty, update_valid_o |-> valid_q[head_q] != '0)
+  `PLC_ASSERT(a_push_space, push || reserve_i |-> space_o)
+  `PLC_ASSERT(a_push_or_reserve, !(push_i && reserve_i))
+  `PLC_ASSERT(a_fill_reserved, fill_i |-> !filled_q[fill_idx_i] &&
+                               (REC_W + 1)'(fill_idx_i - head_q) < count_q)
   `PLC_ASSERT(a_update_stable, update_valid_o && !update_ready_i |=> $stable(update_o))
 
 endmodule

@@ -179,8 +179,12 @@ module plc_slice
   cam_result_t cam_result;
   logic mshr_valid;
   mshr_alloc_t mshr_alloc;
+  logic mshr_defer;
   logic mshr_ready;
   logic [MSHR_W-1:0] mshr_alloc_idx;
+  logic place_valid;
+  logic [MSHR_W-1:0] place_mshr;
+  logic [SLOT_W-1:0] place_start;
   logic group_valid;
   victim_group_t group;
   logic group_ready;
@@ -417,12 +421,16 @@ module plc_slice
       .cam_result_i       (cam_result),
       .mshr_valid_o       (mshr_valid),
       .mshr_alloc_o       (mshr_alloc),
+      .mshr_defer_o       (mshr_defer),
       .mshr_ready_i       (mshr_ready),
       .mshr_alloc_idx_i   (mshr_alloc_idx),
       .mshr_busy_i        (mshr_busy),
       .group_valid_o      (group_valid),
       .group_o            (group),
       .group_ready_i      (group_ready),
+      .place_valid_o      (place_valid),
+      .place_mshr_o       (place_mshr),
+      .place_start_o      (place_start),
       .pred_lookup_valid_o(pred_lookup_valid),
       .pred_lookup_key_o  (pred_lookup_key),
       .pred_lookup_ready_i(pred_lookup_ready),
@@ -482,8 +490,12 @@ module plc_slice
       .rst_ni             (rst_n),
       .mshr_valid_i       (mshr_valid),
       .mshr_alloc_i       (mshr_alloc),
+      .mshr_defer_i       (mshr_defer),
       .mshr_ready_o       (mshr_ready),
       .mshr_alloc_idx_o   (mshr_alloc_idx),
+      .place_valid_i      (place_valid),
+      .place_mshr_i       (place_mshr),
+      .place_start_i      (place_start),
       .cam_query_valid_i  (cam_query_valid),
       .cam_query_i        (cam_query),
       .cam_result_o       (cam_result),
