@@ -181,6 +181,65 @@ below are the ones the units rely on.
    No far read buffer entry or MSHR waits for the upstream RREADY.
 #. A write is acknowledged when its near write returns its B.
 
+Super-block miss placement
+==========================
+
+Stage 3 allocates a super-block miss in the miss's own cycle, and the placement unit
+(``plc_tag_place``) finishes it off the main path. The allocation takes an MSHR, a
+placement entry and a record in the predictor update queue. The MSHR receives the set,
+tag, demanded line, footprint and fetch vector, so its far reads start at once. They
+need line addresses and far read buffer entries, but not slots. The miss engine keeps
+``go`` low for the MSHR until the placement sends its start slot, so no near operation of
+the MSHR starts earlier. A fill that returns before the placement is parked with its
+offset from the start slot, and the start is added when the fill is taken.
+
+The footprint comes from a predictor lookup made when the miss moves from stage 2 to
+stage 3, and the result is used in its arrival cycle, one cycle after the miss reaches
+stage 3. That early lookup is made only when every older update has reached the
+predictor and stage 3 queues no update in the same cycle. Otherwise stage 3 makes the
+lookup once the update queue has drained. A placement in flight keeps the queue from
+draining until its record is filled and handed, so a younger lookup waits for it.
+
+The placement asks the victim selector in the allocation cycle with the policy of that
+cycle, and it keeps the thresholds of that cycle. A marker that passes the placement
+therefore changes neither its victims nor its levels. When the result arrives, the
+unit builds the layout, the victim group, the held demanded request, the trace and the
+update batch. In one later cycle it then writes the bank, fills its update record, hands
+the group and the held request, and sends the start slot to the miss engine. The miss
+engine enters the MSHR and the group into the set chain in that cycle, and no other
+decision of the set can come between the allocation and this point. The placement has
+the bank write port and the hold output ahead of stages 3 and 4. One placement is in
+flight at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Event
+   * - t
+     - Allocation in stage 3. The victim selector is asked, and the far reads may start.
+   * - t + ``VSEL_LATENCY``
+     - The layout is built.
+   * - t + ``VSEL_LATENCY`` + 1
+     - The layout is written, at the earliest.
+
+While the placement is in flight, a younger read or write to the new super-block whose
+line is in the footprint attaches to it, unless it asks for the demanded line. It
+passes stages 2 and 3, finds the new MSHR in the hazard CAM and goes to the hold output
+like any held hit. Its line state change and its early update are applied to a copy of
+the new entry (``plc_tag_attach``), which the placement merges into the layout it
+writes. The early update is queued behind the placement's record, so the table is still
+written in acceptance order. An attached request that reaches stage 4 before the start
+slot is known waits there for it, and the placement waits while an attached request is
+in stage 3.
+
+Every other request to the set waits in stage 2 until the layout is written, and then
+takes it through the forward. Requests to other sets pass. Block misses, maintenance
+steps and repair steps are decided in one step in stage 3 as before. They wait for a
+placement in flight, so that traces, set chain entries and hold inserts stay in
+decision order.
+
 Near port batching
 ===========
 
@@ -407,7 +466,8 @@ At most 64 near reads, 64 near writes and 160 far reads are outstanding.
 A tag write goes straight to its bank unless stage 1 reads that bank in the same cycle.
 It is then placed in the bank's two-entry write buffer, which forwards it to later reads.
 A read of a bank is refused while the buffer could not take its own write and those of
-the requests of that bank already between their read and their write (stages 2 and 3).
+the requests of that bank already between their read and their write (stages 2 and 3
+and the placement in flight).
 Such a refusal costs one cycle and is rare on spread traffic.
 
 Footprint predictor
@@ -418,13 +478,15 @@ ways and their ranks. An update reads its row and, in the next cycle, merges it 
 it back. Because the read and the write use separate ports, a new update reads its row in
 the same cycle, and the predictor takes one update per cycle. Updates wait in an
 eight-entry queue and are written strictly in the order they arrive. The tag pipeline
-hands them to the predictor one per cycle from its own queue of two batches
-(``plc_tag_updates``), each batch with the victims of a decision first and its early
-update last.
+hands them to the predictor one per cycle from its own queue of four records
+(``plc_tag_updates``), each record with the victims of a decision first and its early
+update last. A super-block miss reserves its record at allocation, and the placement
+fills it. The queue stops at a reserved record until it is filled, so updates decided
+after the allocation queue behind it without stalling stage 3.
 
 The table has two ports, where one would hold the bits, because a one-port table takes
 two cycles per update. When the hits of a stream cross a threshold one after another, each
-makes an early update, the two batches fill, and stage 3 stalls the hits behind them,
+makes an early update, the records fill, and stage 3 stalls the hits behind them,
 which takes the hit latency past its target. With the second port, updates drain as fast
 as hits make them. Only a hit that makes an early update waits for room in the batch
 queue, and other hits pass while it is full.
@@ -439,8 +501,9 @@ later. It is never refused after the reset walk, and it takes the read port ahea
 head update, which starts one cycle later. The tag pipeline makes at most one lookup per
 decision, so updates lose at most one cycle per decision.
 
-A super-block miss issues its lookup as soon as every older update has been handed to the
-predictor, which can be in the same cycle as the last of them. The lookup does not wait
+A super-block miss issues its lookup once every older update has been handed to the
+predictor, which can be in the same cycle as the last of them (see Super-block miss
+placement). The lookup does not wait
 for those updates to be written. The queue entries accepted up to and including the
 lookup's cycle are marked as older, and the result is formed from the row and the marked
 entries of the same history set. It is the result the lookup would have had if every

@@ -127,11 +127,13 @@ module plc_tag_pipe
   logic s3_hit_q;
   logic s3_struct_q;
   logic s3_miss_q;
+  logic s3_attach_q;
   logic s3_resident_q;
   logic [WAY_W-1:0] s3_way_q;
 
   logic s4_valid_q;
   logic s4_hold_q;
+  logic s4_rel_q;
   hold_req_t s4_req_q;
 
   // Stage control
@@ -155,6 +157,9 @@ module plc_tag_pipe
   logic place_ready;
   logic place_finish;
   logic [SET_W-1:0] place_set_idx;
+  logic [WAY_W-1:0] place_owner;
+  logic [SLOT_W-1:0] place_start;
+  tag_set_t place_layout;
   tag_set_t place_set;
 
   // Banks
@@ -257,9 +262,44 @@ module plc_tag_pipe
     end
   end
 
+  // Attach footprint lines to a placement in flight
+  logic s2_attach;
+  logic s3_attach_early;
+  pred_update_t s3_attach_update;
+  logic [SLOT_W-1:0] s3_attach_offset;
+  state_vec_t attach_state;
+  logic [1:0] attach_level;
+
+  plc_tag_attach u_attach (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .thresh_i         (cfg_q.thresh),
+      .alloc_i          (s3_alloc),
+      .alloc_req_i      (s3_req_q),
+      .alloc_footprint_i(s3_footprint),
+      .open_i           (place_busy && !place_finish),
+      .s2_access_i      (s2_access),
+      .s2_req_i         (s2_req_q),
+      .s2_attach_o      (s2_attach),
+      .s3_req_i         (s3_req_q),
+      .s3_take_i        (s3_fin && s3_attach_q),
+      .s3_early_o       (s3_attach_early),
+      .s3_update_o      (s3_attach_update),
+      .s3_offset_o      (s3_attach_offset),
+      .state_o          (attach_state),
+      .level_o          (attach_level)
+  );
+
+  // Merge the attached hits into the layout the placement writes
+  always_comb begin
+    place_set = place_layout;
+    place_set.way[place_owner].state = attach_state;
+    place_set.way[place_owner].level = attach_level;
+  end
+
   // Keep a request of a set with a layout still to come in S2, where the placement write
   // reaches it through the forward. In S3 it would carry a stale set.
-  assign s2_wait = s2_reads &&
+  assign s2_wait = s2_reads && !s2_attach &&
       ((s3_valid_q && s3_miss_q && s3_req_q.set == s2_req_q.set) ||
        (place_busy && !place_finish && place_set_idx == s2_req_q.set));
   assign s2_free = !s2_valid_q || s2_fire;
@@ -297,6 +337,8 @@ module plc_tag_pipe
 
     s3_slot = s3_set_q.way[s3_way_q].start +
         SLOT_W'(count_of(present_of(s3_set_q.way[s3_way_q].state) & below_line));
+    // An attached request takes its slot once the placement knows its start
+    if (s3_attach_q) s3_slot = place_ready ? s3_attach_offset + place_start : s3_attach_offset;
     s3_near.write = s3_req_q.kind == REQ_WRITE;
     s3_near.set = s3_req_q.set;
     s3_near.slot = s3_slot;
@@ -305,7 +347,7 @@ module plc_tag_pipe
         BUF_IDX_W'(s3_req_q.rbuf);
   end
 
-  assign cam_query_valid_o = s3_valid_q && s3_hit_q;
+  assign cam_query_valid_o = s3_valid_q && (s3_hit_q || s3_attach_q);
   assign cam_query_o.sb    = {s3_req_q.tag, s3_req_q.set};
   assign cam_query_o.line  = s3_req_q.line;
 
@@ -336,7 +378,8 @@ module plc_tag_pipe
   // Look up at S2 only when every older update has reached the predictor. Otherwise the
   // lookup waits in S3 until the queue has drained.
   assign s2_miss = s2_access && !s2_resident;
-  assign early_lookup = s2_fire && s2_miss && upd_drained && !upd_push_any && !s3_alloc;
+  assign early_lookup = s2_fire && s2_miss && !s2_attach && upd_drained && !upd_push_any &&
+      !s3_alloc;
   assign s3_lookup = s3_valid_q && s3_miss_q && s3_fp_q == FP_NEED && upd_drained;
   assign pred_lookup_valid_o = early_lookup || s3_lookup;
   assign pred_lookup_key_o = s3_lookup ? pred_key(s3_req_q.hint, s3_req_q.line) :
@@ -417,9 +460,10 @@ module plc_tag_pipe
       .vsel_result_i (vsel_result_i),
       .ready_o       (place_ready),
       .finish_i      (place_finish),
-      .set_o         (place_set),
+      .set_o         (place_layout),
+      .owner_o       (place_owner),
       .mshr_o        (place_mshr_o),
-      .place_o       (place_start_o),
+      .place_o       (place_start),
       .group_needed_o(place_group_needed),
       .group_o       (place_group),
       .hold_o        (place_hold),
@@ -431,12 +475,14 @@ module plc_tag_pipe
   );
 
   // The placement finishes in one cycle: bank write, victim group, held request, update
-  // batch and placement message. It has the bank port and the hold output first.
+  // batch and placement message. It has the bank port and the hold output first, and it
+  // waits for an attached request in S3 so that the layout it writes includes that hit.
   logic s4_holding;
 
-  assign place_finish = place_ready && !s4_holding && hold_ready_i &&
-      (!place_group_needed || group_ready_i);
+  assign place_finish = place_ready && !s4_holding && !(s3_valid_q && s3_attach_q) &&
+      hold_ready_i && (!place_group_needed || group_ready_i);
   assign place_valid_o = place_finish;
+  assign place_start_o = place_start;
 
   // Decide block misses, maintenance and repair steps in one step
   logic dec_finish;
@@ -519,6 +565,7 @@ module plc_tag_pipe
 
   always_comb begin
     if (s3_hit_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_early) && !hit_blocked;
+    else if (s3_attach_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_attach_early);
     else if (s3_miss_q) s3_fin = s3_alloc;
     else if (s3_struct_q) s3_fin = dec_finish;
     else s3_fin = s3_valid_q;
@@ -539,8 +586,9 @@ module plc_tag_pipe
       s3_req_q      <= s2_req_q;
       s3_set_q      <= s2_set_new;
       s3_hit_q      <= s2_hit;
-      s3_struct_q   <= s2_struct;
-      s3_miss_q     <= s2_access && !s2_resident;
+      s3_struct_q   <= s2_struct && !s2_attach;
+      s3_miss_q     <= s2_access && !s2_resident && !s2_attach;
+      s3_attach_q   <= s2_attach;
       s3_resident_q <= s2_resident;
       s3_way_q      <= s2_way;
     end
@@ -575,7 +623,8 @@ module plc_tag_pipe
   logic s4_error;
 
   assign s4_hold = s4_hold_q && mshr_busy_i[s4_req_q.mshr];
-  assign s4_holding = s4_valid_q && s4_hold;
+  // An attached request waits in S4 until its slot is known
+  assign s4_holding = s4_valid_q && s4_hold && !s4_rel_q;
   assign s4_error = !s4_req_q.full && (s4_req_q.failed || s4_failed_i);
   assign s4_query_o = '{sb: s4_req_q.sb, line: s4_req_q.line};
 
@@ -597,19 +646,31 @@ module plc_tag_pipe
     end
   end
 
-  assign s4_fire = s4_valid_q && (s4_hold ? hold_ready_i : (s4_error || near_ready_i));
+  assign s4_fire = s4_valid_q &&
+      (s4_hold ? (hold_ready_i && !s4_rel_q) : (s4_error || near_ready_i));
   assign s4_free = !s4_valid_q || s4_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
     end else if (s4_free) begin
-      s4_valid_q <= s3_fin && s3_hit_q;
+      s4_valid_q <= s3_fin && (s3_hit_q || s3_attach_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_rel_q <= 1'b0;
+    end else if (s4_free && s3_fin && (s3_hit_q || s3_attach_q)) begin
+      s4_rel_q <= s3_attach_q && !place_ready;
+    end else if (s4_rel_q && place_ready) begin
+      s4_rel_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s4_free && s3_fin && s3_hit_q) begin
+    if (s4_rel_q && place_ready) s4_req_q.req.slot <= s4_req_q.req.slot + place_start;
+    if (s4_free && s3_fin && (s3_hit_q || s3_attach_q)) begin
       s4_hold_q       <= cam_result_i.hit;
       s4_req_q.req    <= s3_near;
       s4_req_q.mshr   <= cam_result_i.mshr;
@@ -629,7 +690,7 @@ module plc_tag_pipe
   // Predictor updates
   // A super-block miss reserves its record at allocation, and the placement fills it.
   always_comb begin
-    upd_push = s3_fin && s3_bank_write;
+    upd_push = s3_fin && (s3_bank_write || s3_attach_q);
     upd_push_valid = dec_batch_valid;
     upd_push_update = dec_batch;
     if (!s3_struct_q) begin
@@ -640,6 +701,10 @@ module plc_tag_pipe
       for (int j = 0; j < SB_LINES; j++) begin
         upd_push_update[TAGS].used[j] = s3_set_q.way[s3_way_q].state[j][1];
       end
+    end
+    if (s3_attach_q) begin
+      upd_push_valid[TAGS] = s3_attach_early;
+      upd_push_update[TAGS] = s3_attach_update;
     end
   end
 
@@ -693,7 +758,7 @@ module plc_tag_pipe
     events_d = '0;
     if (dec_finish) events_d = dec_events;
     if (place_finish) events_d = place_events;
-    if (s3_fin && s3_hit_q) events_d.hit = 1'b1;
+    if (s3_fin && (s3_hit_q || s3_attach_q)) events_d.hit = 1'b1;
   end
 
   always_ff @(posedge clk_i) begin
@@ -718,10 +783,12 @@ module plc_tag_pipe
 
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> $stable(near_req_o))
   `PLC_ASSERT(a_near_kept, near_valid_o && !near_ready_i |=> near_valid_o)
-  `PLC_ASSERT(a_s4_hold_stable, s4_valid_q && s4_hold && !hold_ready_i |=> s4_valid_q && $stable
-                                (hold_req_o))
-  `PLC_ASSERT(a_s4_hold_withdrawn, s4_valid_q && s4_hold && !hold_ready_i ##1 !s4_hold |->
+  `PLC_ASSERT(a_s4_hold_stable, s4_holding && !hold_ready_i |=> s4_valid_q && $stable(hold_req_o))
+  `PLC_ASSERT(a_s4_hold_withdrawn, s4_holding && !hold_ready_i ##1 !s4_hold |->
                                    !mshr_busy_i[s4_req_q.mshr])
+  `PLC_ASSERT(a_s4_rel_held, s4_valid_q && s4_rel_q |-> s4_hold)
+  `PLC_ASSERT(a_attach_held, s3_valid_q && s3_attach_q |-> cam_result_i.hit)
+  `PLC_ASSERT(a_attach_not_resident, s2_attach |-> !s2_resident)
   `PLC_ASSERT(a_one_class, s3_valid_q |-> !(s3_hit_q && s3_struct_q))
   `PLC_ASSERT(a_ranks_unique, s3_fin && s3_bank_write |-> ranks_ok(s3_set_out))
   `PLC_ASSERT(a_place_ranks_unique, place_finish |-> ranks_ok(place_set))

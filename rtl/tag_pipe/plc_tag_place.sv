@@ -31,6 +31,7 @@ module plc_tag_place
     output logic                        ready_o,
     input  logic                        finish_i,
     output tag_set_t                    set_o,
+    output logic          [  WAY_W-1:0] owner_o,
     output logic          [ MSHR_W-1:0] mshr_o,
     output logic          [ SLOT_W-1:0] place_o,
     output logic                        group_needed_o,
@@ -272,6 +273,7 @@ module plc_tag_place
 
   // Hold the layout until S3 hands it out
   tag_set_t set_out_q;
+  logic [WAY_W-1:0] owner_q;
   logic [SLOT_W-1:0] place_q;
   logic group_needed_q;
   victim_group_t group_q;
@@ -284,6 +286,7 @@ module plc_tag_place
   always_ff @(posedge clk_i) begin
     if (layout_en) begin
       set_out_q      <= set_new;
+      owner_q        <= owner;
       place_q        <= place;
       group_needed_q <= |group_new.mask;
       group_q        <= group_new;
@@ -297,6 +300,7 @@ module plc_tag_place
 
   assign ready_o        = state_q == DONE;
   assign set_o          = set_out_q;
+  assign owner_o        = owner_q;
   assign mshr_o         = mshr_q;
   assign place_o        = place_q;
   assign group_needed_o = group_needed_q;
