@@ -5,30 +5,30 @@
 module plc_tag_attach
   import plc_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic         [2:0][   7:0] thresh_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic         [       2:0][7:0] thresh_i,
     // allocation in S3
     // Only the address, kind and hint of a request are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       alloc_i,
-    input  pipe_req_t                  alloc_req_i,
-    input  line_vec_t                  alloc_footprint_i,
-    input  logic                       open_i,
+    input  logic                           alloc_i,
+    input  pipe_req_t                      alloc_req_i,
+    input  line_vec_t                      alloc_footprint_i,
+    input  logic                           open_i,
     // candidate in S2
-    input  logic                       s2_access_i,
-    input  pipe_req_t                  s2_req_i,
-    output logic                       s2_attach_o,
+    input  logic                           s2_access_i,
+    input  pipe_req_t                      s2_req_i,
+    output logic                           s2_attach_o,
     // attached request in S3
-    input  pipe_req_t                  s3_req_i,
+    input  pipe_req_t                      s3_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       s3_take_i,
-    output logic                       s3_early_o,
-    output pred_update_t               s3_update_o,
-    output logic         [SLOT_W-1:0]  s3_offset_o,
+    input  logic                           s3_take_i,
+    output logic                           s3_early_o,
+    output pred_update_t                   s3_update_o,
+    output logic         [SLOT_W-1:0]      s3_offset_o,
     // new entry as merged so far
-    output state_vec_t                 state_o,
-    output logic         [       1:0]  level_o
+    output state_vec_t                     state_o,
+    output logic         [       1:0]      level_o
 );
 
   logic valid_q;
@@ -109,7 +109,8 @@ module plc_tag_attach
 
   `PLC_ASSERT(a_take_after_alloc, s3_take_i |-> valid_q && !alloc_i)
   `PLC_ASSERT(a_open_after_alloc, open_i |-> valid_q)
-  `PLC_ASSERT(a_take_own_line, s3_take_i |-> s3_req_i.set == set_q && s3_req_i.tag == tag_q &&
-                               footprint_q[s3_req_i.line] && s3_req_i.line != line_q)
+  `PLC_ASSERT(
+      a_take_own_line,
+      s3_take_i |-> s3_req_i.set == set_q && s3_req_i.tag == tag_q && footprint_q[s3_req_i.line] && s3_req_i.line != line_q)
 
 endmodule

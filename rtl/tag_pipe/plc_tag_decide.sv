@@ -5,38 +5,38 @@
 module plc_tag_decide
   import plc_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic          [SLICE_W-1:0] slice_id_i,
-    input  logic          [ ADDR_W-1:0] maint_lo_i,
-    input  logic          [ ADDR_W-1:0] maint_hi_i,
-    input  logic          [  2:0][ 7:0] thresh_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic          [SLICE_W-1:0]      slice_id_i,
+    input  logic          [ ADDR_W-1:0]      maint_lo_i,
+    input  logic          [ ADDR_W-1:0]      maint_hi_i,
+    input  logic          [        2:0][7:0] thresh_i,
     // request waiting in S3
-    input  logic                        start_i,
-    input  pipe_req_t                   req_i,
-    input  tag_set_t                    set_i,
-    input  logic                        resident_i,
-    input  logic          [  WAY_W-1:0] way_i,
-    input  line_vec_t                   repair_drop_i,
+    input  logic                             start_i,
+    input  pipe_req_t                        req_i,
+    input  tag_set_t                         set_i,
+    input  logic                             resident_i,
+    input  logic          [  WAY_W-1:0]      way_i,
+    input  line_vec_t                        repair_drop_i,
     // block-miss selector
-    output logic                        bm_valid_o,
-    output bm_req_t                     bm_req_o,
-    input  logic                        bm_valid_i,
-    input  bm_result_t                  bm_result_i,
+    output logic                             bm_valid_o,
+    output bm_req_t                          bm_req_o,
+    input  logic                             bm_valid_i,
+    input  bm_result_t                       bm_result_i,
     // finished layout, handed by S3
-    output logic                        done_o,
-    input  logic                        finish_i,
-    output tag_set_t                    set_o,
-    output logic                        mshr_needed_o,
-    output mshr_alloc_t                 mshr_o,
-    output logic                        group_needed_o,
-    output victim_group_t               group_o,
-    output logic                        hold_needed_o,
-    output hold_req_t                   hold_o,
-    output trace_t                      trace_o,
-    output pipe_events_t                events_o,
-    output logic          [     TAGS:0] batch_valid_o,
-    output pred_update_t  [     TAGS:0] batch_o
+    output logic                             done_o,
+    input  logic                             finish_i,
+    output tag_set_t                         set_o,
+    output logic                             mshr_needed_o,
+    output mshr_alloc_t                      mshr_o,
+    output logic                             group_needed_o,
+    output victim_group_t                    group_o,
+    output logic                             hold_needed_o,
+    output hold_req_t                        hold_o,
+    output trace_t                           trace_o,
+    output pipe_events_t                     events_o,
+    output logic          [     TAGS:0]      batch_valid_o,
+    output pred_update_t  [     TAGS:0]      batch_o
 );
 
   typedef enum logic [1:0] {
@@ -361,7 +361,7 @@ module plc_tag_decide
       batch_valid_new[TAGS-1:0] = listed;
       batch_new[TAGS-1:0] = listed_update;
       batch_valid_new[TAGS] = owner_level > set_q.way[owner].level;
-      batch_new[TAGS].key  = set_new.way[owner].key;
+      batch_new[TAGS].key = set_new.way[owner].key;
       batch_new[TAGS].used = used_of(set_new.way[owner].state);
     end
   end
@@ -398,7 +398,7 @@ module plc_tag_decide
   `PLC_ASSERT(a_finish_when_done, finish_i |-> state_q == DONE)
   `PLC_ASSERT(a_no_stray_bm, bm_valid_i |-> state_q == SELECT && kind_q == 2'd1)
   `PLC_ASSERT(a_evict_valid, layout_en |-> (evict & ~bm_req_o.valid) == '0)
-  `PLC_ASSERT(a_resident_miss, start_i && req_i.kind != REQ_MAINT && req_i.kind != REQ_REPAIR
-              |-> resident_i)
+  `PLC_ASSERT(a_resident_miss,
+              start_i && req_i.kind != REQ_MAINT && req_i.kind != REQ_REPAIR |-> resident_i)
 
 endmodule

@@ -193,22 +193,22 @@ module plc_tag_pipe
         (s3_fin && s3_bank_write && s3_req_q.set[BANK_W-1:0] == BANK_W'(b));
 
     plc_tag_bank u_bank (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .init_en_i   (init_busy_q),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .init_en_i(init_busy_q),
         .init_index_i(init_index_q),
-        .rd_en_i     (bank_rd_en[b]),
-        .rd_index_i  (pipe_req_i.set[SET_W-1:BANK_W]),
-        .rd_data_o   (bank_rd_data[b]),
-        .wr_en_i     (bank_wr_en[b]),
+        .rd_en_i(bank_rd_en[b]),
+        .rd_index_i(pipe_req_i.set[SET_W-1:BANK_W]),
+        .rd_data_o(bank_rd_data[b]),
+        .wr_en_i(bank_wr_en[b]),
         .wr_index_i  (bank_place_wr[b] ? place_set_idx[SET_W-1:BANK_W] :
                                          s3_req_q.set[SET_W-1:BANK_W]),
-        .wr_data_i   (bank_place_wr[b] ? place_set : s3_set_out),
-        .fwd_index_i (s2_req_q.set[SET_W-1:BANK_W]),
-        .fwd_hit_o   (bank_fwd_hit[b]),
-        .fwd_data_o  (bank_fwd_data[b]),
-        .inflight_i  (bank_inflight[b]),
-        .busy_o      (bank_busy[b])
+        .wr_data_i(bank_place_wr[b] ? place_set : s3_set_out),
+        .fwd_index_i(s2_req_q.set[SET_W-1:BANK_W]),
+        .fwd_hit_o(bank_fwd_hit[b]),
+        .fwd_data_o(bank_fwd_data[b]),
+        .inflight_i(bank_inflight[b]),
+        .busy_o(bank_busy[b])
     );
   end
 
@@ -352,12 +352,6 @@ module plc_tag_pipe
   assign cam_query_o.line  = s3_req_q.line;
 
   // Predictor lookup ahead of S3
-  typedef enum logic [1:0] {
-    FP_NEED,
-    FP_WAIT,
-    FP_READY
-  } fp_state_e;
-
   logic upd_space;
   logic upd_drained;
   logic upd_push;
@@ -366,48 +360,32 @@ module plc_tag_pipe
   pred_update_t [TAGS:0] upd_push_update;
   logic [UPD_REC_W-1:0] upd_reserve_idx;
   logic s3_alloc;
-  logic s2_miss;
-  logic early_lookup;
-  logic s3_lookup;
-  fp_state_e s3_fp_q;
-  pred_result_t s3_pred_q;
-  pred_result_t s3_pred;
   logic s3_fp_ready;
+  logic s3_pred_hit;
   line_vec_t s3_footprint;
 
-  // Look up at S2 only when every older update has reached the predictor. Otherwise the
-  // lookup waits in S3 until the queue has drained.
-  assign s2_miss = s2_access && !s2_resident;
-  assign early_lookup = s2_fire && s2_miss && !s2_attach && upd_drained && !upd_push_any &&
-      !s3_alloc;
-  assign s3_lookup = s3_valid_q && s3_miss_q && s3_fp_q == FP_NEED && upd_drained;
-  assign pred_lookup_valid_o = early_lookup || s3_lookup;
-  assign pred_lookup_key_o = s3_lookup ? pred_key(s3_req_q.hint, s3_req_q.line) :
-      pred_key(s2_req_q.hint, s2_req_q.line);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_fp_q <= FP_NEED;
-    end else if (s2_fire) begin
-      s3_fp_q <= (early_lookup && pred_lookup_ready_i) ? FP_WAIT : FP_NEED;
-    end else if (s3_lookup && pred_lookup_ready_i) begin
-      s3_fp_q <= FP_WAIT;
-    end else if (s3_fp_q == FP_WAIT && pred_result_valid_i) begin
-      s3_fp_q <= FP_READY;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s3_fp_q == FP_WAIT && pred_result_valid_i) s3_pred_q <= pred_result_i;
-  end
-
-  // Footprint of the miss, taken from the result in its arrival cycle
-  always_comb begin
-    s3_fp_ready = s3_fp_q == FP_READY || (s3_fp_q == FP_WAIT && pred_result_valid_i);
-    s3_pred = (s3_fp_q == FP_READY) ? s3_pred_q : pred_result_i;
-    s3_footprint = s3_pred.hit ? s3_pred.footprint : cfg_q.default_fp;
-    s3_footprint[s3_req_q.line] = 1'b1;
-  end
+  plc_tag_lookup u_lookup (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .default_fp_i  (cfg_q.default_fp),
+      .drained_i     (upd_drained),
+      .queued_i      (upd_push_any || s3_alloc),
+      .s2_fire_i     (s2_fire),
+      .s2_miss_i     (s2_access && !s2_resident && !s2_attach),
+      .s2_hint_i     (s2_req_q.hint),
+      .s2_line_i     (s2_req_q.line),
+      .s3_miss_i     (s3_valid_q && s3_miss_q),
+      .s3_hint_i     (s3_req_q.hint),
+      .s3_line_i     (s3_req_q.line),
+      .ready_o       (s3_fp_ready),
+      .hit_o         (s3_pred_hit),
+      .footprint_o   (s3_footprint),
+      .lookup_valid_o(pred_lookup_valid_o),
+      .lookup_key_o  (pred_lookup_key_o),
+      .lookup_ready_i(pred_lookup_ready_i),
+      .result_valid_i(pred_result_valid_i),
+      .result_i      (pred_result_i)
+  );
 
   // Allocate a super-block miss in S3
   logic s3_alloc_base;
@@ -446,7 +424,7 @@ module plc_tag_pipe
       .req_i         (s3_req_q),
       .set_i         (s3_set_q),
       .footprint_i   (s3_footprint),
-      .pred_hit_i    (s3_pred.hit),
+      .pred_hit_i    (s3_pred_hit),
       .policy_i      (cfg_q.policy),
       .thresh_i      (cfg_q.thresh),
       .mshr_i        (mshr_alloc_idx_i),
@@ -499,35 +477,35 @@ module plc_tag_pipe
   pred_update_t [TAGS:0] dec_batch;
 
   plc_tag_decide u_decide (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .slice_id_i     (slice_id_i),
-      .maint_lo_i     (maint_lo_i),
-      .maint_hi_i     (maint_hi_i),
-      .thresh_i       (cfg_q.thresh),
-      .start_i        (s3_valid_q && s3_struct_q && !s3_miss_q && !dec_done),
-      .req_i          (s3_req_q),
-      .set_i          (s3_set_q),
-      .resident_i     (s3_resident_q),
-      .way_i          (s3_way_q),
-      .repair_drop_i  (repair_drop_i),
-      .bm_valid_o     (bm_valid_o),
-      .bm_req_o       (bm_req_o),
-      .bm_valid_i     (bm_valid_i),
-      .bm_result_i    (bm_result_i),
-      .done_o         (dec_done),
-      .finish_i       (dec_finish),
-      .set_o          (dec_set),
-      .mshr_needed_o  (dec_mshr_needed),
-      .mshr_o         (dec_mshr),
-      .group_needed_o (dec_group_needed),
-      .group_o        (dec_group),
-      .hold_needed_o  (dec_hold_needed),
-      .hold_o         (dec_hold),
-      .trace_o        (dec_trace),
-      .events_o       (dec_events),
-      .batch_valid_o  (dec_batch_valid),
-      .batch_o        (dec_batch)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slice_id_i    (slice_id_i),
+      .maint_lo_i    (maint_lo_i),
+      .maint_hi_i    (maint_hi_i),
+      .thresh_i      (cfg_q.thresh),
+      .start_i       (s3_valid_q && s3_struct_q && !s3_miss_q && !dec_done),
+      .req_i         (s3_req_q),
+      .set_i         (s3_set_q),
+      .resident_i    (s3_resident_q),
+      .way_i         (s3_way_q),
+      .repair_drop_i (repair_drop_i),
+      .bm_valid_o    (bm_valid_o),
+      .bm_req_o      (bm_req_o),
+      .bm_valid_i    (bm_valid_i),
+      .bm_result_i   (bm_result_i),
+      .done_o        (dec_done),
+      .finish_i      (dec_finish),
+      .set_o         (dec_set),
+      .mshr_needed_o (dec_mshr_needed),
+      .mshr_o        (dec_mshr),
+      .group_needed_o(dec_group_needed),
+      .group_o       (dec_group),
+      .hold_needed_o (dec_hold_needed),
+      .hold_o        (dec_hold),
+      .trace_o       (dec_trace),
+      .events_o      (dec_events),
+      .batch_valid_o (dec_batch_valid),
+      .batch_o       (dec_batch)
   );
 
   // Hand-off of a decision
@@ -548,8 +526,7 @@ module plc_tag_pipe
   assign mshr_valid_o = s3_alloc || (dec_finish && dec_mshr_needed);
   assign mshr_alloc_o = s3_miss_q ? miss_op : dec_mshr;
   assign mshr_defer_o = s3_miss_q;
-  assign group_valid_o = (place_finish && place_group_needed) ||
-      (dec_finish && dec_group_needed);
+  assign group_valid_o = (place_finish && place_group_needed) || (dec_finish && dec_group_needed);
   assign group_o = place_busy ? place_group : dec_group;
 
   // S3 completion
@@ -638,7 +615,7 @@ module plc_tag_pipe
     hold_req_o   = s4_req_q;
     if (place_ready && !s4_holding) begin
       hold_valid_o = place_finish;
-      hold_req_o = place_hold;
+      hold_req_o   = place_hold;
     end else if (!s4_valid_q) begin
       hold_valid_o = dec_finish && dec_hold_needed;
       hold_req_o = dec_hold;
@@ -703,7 +680,7 @@ module plc_tag_pipe
       end
     end
     if (s3_attach_q) begin
-      upd_push_valid[TAGS] = s3_attach_early;
+      upd_push_valid[TAGS]  = s3_attach_early;
       upd_push_update[TAGS] = s3_attach_update;
     end
   end
@@ -784,8 +761,8 @@ module plc_tag_pipe
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> $stable(near_req_o))
   `PLC_ASSERT(a_near_kept, near_valid_o && !near_ready_i |=> near_valid_o)
   `PLC_ASSERT(a_s4_hold_stable, s4_holding && !hold_ready_i |=> s4_valid_q && $stable(hold_req_o))
-  `PLC_ASSERT(a_s4_hold_withdrawn, s4_holding && !hold_ready_i ##1 !s4_hold |->
-                                   !mshr_busy_i[s4_req_q.mshr])
+  `PLC_ASSERT(a_s4_hold_withdrawn,
+              s4_holding && !hold_ready_i ##1 !s4_hold |-> !mshr_busy_i[s4_req_q.mshr])
   `PLC_ASSERT(a_s4_rel_held, s4_valid_q && s4_rel_q |-> s4_hold)
   `PLC_ASSERT(a_attach_held, s3_valid_q && s3_attach_q |-> cam_result_i.hit)
   `PLC_ASSERT(a_attach_not_resident, s2_attach |-> !s2_resident)
@@ -796,11 +773,8 @@ module plc_tag_pipe
   `PLC_ASSERT(a_no_accept_in_init, init_busy_q |-> !pipe_ready_o)
   `PLC_ASSERT(a_hand_together, mshr_valid_o && mshr_ready_i |-> dec_finish || s3_alloc)
   `PLC_ASSERT(a_group_together, group_valid_o && group_ready_i |-> dec_finish || place_finish)
-  `PLC_ASSERT(a_updates_ordered, pred_lookup_valid_o |-> upd_drained)
-  `PLC_ASSERT(a_one_lookup, !(early_lookup && s3_lookup))
-  `PLC_ASSERT(a_result_expected, pred_result_valid_i |-> s3_fp_q == FP_WAIT)
   `PLC_ASSERT(a_place_not_with_decision, !(place_busy && dec_finish))
-  `PLC_ASSERT(a_place_set_held, place_busy && s3_valid_q && s3_writes |->
-                                s3_req_q.set != place_set_idx)
+  `PLC_ASSERT(a_place_set_held,
+              place_busy && s3_valid_q && s3_writes |-> s3_req_q.set != place_set_idx)
 
 endmodule

@@ -7,41 +7,41 @@ module plc_tag_place
 #(
     parameter int unsigned REC_W = 2
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // allocation in S3
-    input  logic                        start_i,
-    input  pipe_req_t                   req_i,
-    input  tag_set_t                    set_i,
-    input  line_vec_t                   footprint_i,
-    input  logic                        pred_hit_i,
-    input  policy_e                     policy_i,
-    input  logic          [  2:0][ 7:0] thresh_i,
-    input  logic          [ MSHR_W-1:0] mshr_i,
-    input  logic          [ REC_W-1:0]  record_i,
-    input  logic          [       31:0] order_i,
-    output logic                        busy_o,
-    output logic          [  SET_W-1:0] set_idx_o,
+    input  logic                            start_i,
+    input  pipe_req_t                       req_i,
+    input  tag_set_t                        set_i,
+    input  line_vec_t                       footprint_i,
+    input  logic                            pred_hit_i,
+    input  policy_e                         policy_i,
+    input  logic          [       2:0][7:0] thresh_i,
+    input  logic          [MSHR_W-1:0]      mshr_i,
+    input  logic          [ REC_W-1:0]      record_i,
+    input  logic          [      31:0]      order_i,
+    output logic                            busy_o,
+    output logic          [ SET_W-1:0]      set_idx_o,
     // victim selector
-    output logic                        vsel_valid_o,
-    output vsel_req_t                   vsel_req_o,
-    input  logic                        vsel_valid_i,
-    input  vsel_result_t                vsel_result_i,
+    output logic                            vsel_valid_o,
+    output vsel_req_t                       vsel_req_o,
+    input  logic                            vsel_valid_i,
+    input  vsel_result_t                    vsel_result_i,
     // finished layout
-    output logic                        ready_o,
-    input  logic                        finish_i,
-    output tag_set_t                    set_o,
-    output logic          [  WAY_W-1:0] owner_o,
-    output logic          [ MSHR_W-1:0] mshr_o,
-    output logic          [ SLOT_W-1:0] place_o,
-    output logic                        group_needed_o,
-    output victim_group_t               group_o,
-    output hold_req_t                   hold_o,
-    output trace_t                      trace_o,
-    output pipe_events_t                events_o,
-    output logic          [ REC_W-1:0]  record_o,
-    output logic          [     TAGS:0] batch_valid_o,
-    output pred_update_t  [     TAGS:0] batch_o
+    output logic                            ready_o,
+    input  logic                            finish_i,
+    output tag_set_t                        set_o,
+    output logic          [ WAY_W-1:0]      owner_o,
+    output logic          [MSHR_W-1:0]      mshr_o,
+    output logic          [SLOT_W-1:0]      place_o,
+    output logic                            group_needed_o,
+    output victim_group_t                   group_o,
+    output hold_req_t                       hold_o,
+    output trace_t                          trace_o,
+    output pipe_events_t                    events_o,
+    output logic          [ REC_W-1:0]      record_o,
+    output logic          [    TAGS:0]      batch_valid_o,
+    output pred_update_t  [    TAGS:0]      batch_o
 );
 
   typedef enum logic [1:0] {
@@ -178,10 +178,10 @@ module plc_tag_place
 
     // Place the new super-block
     set_new.way[owner].valid = 1'b1;
-    set_new.way[owner].tag = req_q.tag;
+    set_new.way[owner].tag   = req_q.tag;
     set_new.way[owner].start = place;
     set_new.way[owner].level = '0;
-    set_new.way[owner].key = pred_key(req_q.hint, req_q.line);
+    set_new.way[owner].key   = pred_key(req_q.hint, req_q.line);
     for (int j = 0; j < SB_LINES; j++) begin
       set_new.way[owner].state[j] = footprint_q[j] ? LS_FETCHED : LS_ABSENT;
     end
@@ -267,8 +267,9 @@ module plc_tag_place
 
     // Predictor updates, victims first
     batch_valid_new = {owner_level != '0, listed};
-    batch_new = {pred_update_t'({set_new.way[owner].key, used_of(set_new.way[owner].state)}),
-                 listed_update};
+    batch_new = {
+      pred_update_t'({set_new.way[owner].key, used_of(set_new.way[owner].state)}), listed_update
+    };
   end
 
   // Hold the layout until S3 hands it out

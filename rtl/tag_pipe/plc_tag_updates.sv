@@ -8,24 +8,24 @@ module plc_tag_updates
     parameter  int unsigned RECORDS = 4,
     localparam int unsigned REC_W   = $clog2(RECORDS)
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // finished batch
-    input  logic                  push_i,
-    input  logic         [TAGS:0] push_valid_i,
-    input  pred_update_t [TAGS:0] push_update_i,
+    input  logic                     push_i,
+    input  logic         [   TAGS:0] push_valid_i,
+    input  pred_update_t [   TAGS:0] push_update_i,
     // record reserved now and filled later
-    input  logic                  reserve_i,
-    output logic         [ REC_W-1:0] reserve_idx_o,
-    input  logic                  fill_i,
-    input  logic         [ REC_W-1:0] fill_idx_i,
-    input  logic         [TAGS:0] fill_valid_i,
-    input  pred_update_t [TAGS:0] fill_update_i,
-    output logic                  space_o,
-    output logic                  drained_o,
-    output logic                  update_valid_o,
-    output pred_update_t          update_o,
-    input  logic                  update_ready_i
+    input  logic                     reserve_i,
+    output logic         [REC_W-1:0] reserve_idx_o,
+    input  logic                     fill_i,
+    input  logic         [REC_W-1:0] fill_idx_i,
+    input  logic         [   TAGS:0] fill_valid_i,
+    input  pred_update_t [   TAGS:0] fill_update_i,
+    output logic                     space_o,
+    output logic                     drained_o,
+    output logic                     update_valid_o,
+    output pred_update_t             update_o,
+    input  logic                     update_ready_i
 );
 
   localparam int unsigned PICK_W = $clog2(TAGS + 1);
@@ -76,7 +76,7 @@ module plc_tag_updates
       if (update_valid_o) valid_q[head_q] <= head_left;
       if (pop) head_q <= head_q + 1'b1;
       if (push || reserve_i) begin
-        valid_q[tail_q]  <= push ? push_valid_i : '0;
+        valid_q[tail_q] <= push ? push_valid_i : '0;
         filled_q[tail_q] <= push;
         tail_q <= tail_q + 1'b1;
       end
@@ -95,8 +95,8 @@ module plc_tag_updates
 
   `PLC_ASSERT(a_push_space, push || reserve_i |-> space_o)
   `PLC_ASSERT(a_push_or_reserve, !(push_i && reserve_i))
-  `PLC_ASSERT(a_fill_reserved, fill_i |-> !filled_q[fill_idx_i] &&
-                               (REC_W + 1)'(fill_idx_i - head_q) < count_q)
+  `PLC_ASSERT(a_fill_reserved,
+              fill_i |-> !filled_q[fill_idx_i] && (REC_W + 1)'(fill_idx_i - head_q) < count_q)
   `PLC_ASSERT(a_update_stable, update_valid_o && !update_ready_i |=> $stable(update_o))
 
 endmodule
