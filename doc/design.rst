@@ -204,8 +204,9 @@ The placement asks the victim selector in the allocation cycle with the policy o
 cycle, and it keeps the thresholds of that cycle. A marker that passes the placement
 therefore changes neither its victims nor its levels. When the result arrives, the
 unit builds the layout, the victim group, the held demanded request, the trace and the
-update batch. In one later cycle it then writes the bank, fills its update record, hands
-the group and the held request, and sends the start slot to the miss engine. The miss
+update batch, and it fills its update record in the next cycle. In one later cycle it
+writes the bank, hands the group and the held request, and sends the start slot to the
+miss engine. The miss
 engine enters the MSHR and the group into the set chain in that cycle, and no other
 decision of the set can come between the allocation and this point. The placement has
 the bank write port and the hold output ahead of stages 3 and 4. One placement is in
@@ -565,9 +566,12 @@ Budgets
      - 160 reads over 150 cycles allow 1.07 lines per cycle. At 16-line footprints, 90%
        busy needs one super-block miss every 17.8 cycles, with about 11 MSHRs busy. A
        stream that also reads its footprint lines spends 16 pipeline cycles per
-       super-block, so the decision stall must stay below 1.8 cycles per miss. With the
-       present stall of 7 to 8 cycles such a stream is capped near 67%. It is held lower
-       still by the 32-entry hold queue, because its reads wait for the whole fill.
+       super-block, so the decision stall must stay below 1.8 cycles per miss. By the
+       cycle table under Super-block miss placement, the two-step decision still stalls
+       such a stream for 4 to 5 cycles per miss, mostly while the first attached read
+       waits in stage 4 for the start slot. The
+       stream is held much lower by the 32-entry hold queue, because its reads wait for
+       the whole fill. The miss_stream_fp test measures 0.216 busy.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer

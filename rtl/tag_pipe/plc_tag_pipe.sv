@@ -411,6 +411,7 @@ module plc_tag_pipe
   hold_req_t place_hold;
   trace_t place_trace;
   pipe_events_t place_events;
+  logic place_fill;
   logic [UPD_REC_W-1:0] place_record;
   logic [TAGS:0] place_batch_valid;
   pred_update_t [TAGS:0] place_batch;
@@ -447,6 +448,7 @@ module plc_tag_pipe
       .hold_o        (place_hold),
       .trace_o       (place_trace),
       .events_o      (place_events),
+      .fill_o        (place_fill),
       .record_o      (place_record),
       .batch_valid_o (place_batch_valid),
       .batch_o       (place_batch)
@@ -697,7 +699,7 @@ module plc_tag_pipe
       .push_update_i (upd_push_update),
       .reserve_i     (s3_alloc),
       .reserve_idx_o (upd_reserve_idx),
-      .fill_i        (place_finish),
+      .fill_i        (place_fill),
       .fill_idx_i    (place_record),
       .fill_valid_i  (place_batch_valid),
       .fill_update_i (place_batch),

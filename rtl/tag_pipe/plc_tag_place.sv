@@ -39,6 +39,7 @@ module plc_tag_place
     output hold_req_t                       hold_o,
     output trace_t                          trace_o,
     output pipe_events_t                    events_o,
+    output logic                            fill_o,
     output logic          [ REC_W-1:0]      record_o,
     output logic          [    TAGS:0]      batch_valid_o,
     output pred_update_t  [    TAGS:0]      batch_o
@@ -299,6 +300,16 @@ module plc_tag_place
     end
   end
 
+  // Fill the update record as soon as the layout is built. An attached request in S3 may
+  // wait for room in the update queue, and the placement waits for that request.
+  logic fill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fill_q <= 1'b0;
+    else fill_q <= layout_en;
+  end
+
+  assign fill_o         = fill_q;
   assign ready_o        = state_q == DONE;
   assign set_o          = set_out_q;
   assign owner_o        = owner_q;

@@ -5,6 +5,7 @@
 module plc_tag_updates
   import plc_pkg::*;
 #(
+    // The record pointers wrap, so RECORDS must be a power of two
     parameter  int unsigned RECORDS = 4,
     localparam int unsigned REC_W   = $clog2(RECORDS)
 ) (
