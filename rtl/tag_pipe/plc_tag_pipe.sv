@@ -152,7 +152,9 @@ module plc_tag_pipe
   logic s3_bank_write;
   tag_set_t s3_set_out;
 
-  // Placement unit
+  // Allocation and placement
+  logic s3_alloc;
+  line_vec_t s3_footprint;
   logic place_busy;
   logic place_ready;
   logic place_finish;
@@ -359,10 +361,8 @@ module plc_tag_pipe
   logic [TAGS:0] upd_push_valid;
   pred_update_t [TAGS:0] upd_push_update;
   logic [UPD_REC_W-1:0] upd_reserve_idx;
-  logic s3_alloc;
   logic s3_fp_ready;
   logic s3_pred_hit;
-  line_vec_t s3_footprint;
 
   plc_tag_lookup u_lookup (
       .clk_i         (clk_i),
