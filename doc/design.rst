@@ -206,11 +206,10 @@ therefore changes neither its victims nor its levels. When the result arrives, t
 unit builds the layout, the victim group, the held demanded request, the trace and the
 update batch, and it fills its update record in the next cycle. In one later cycle it
 writes the bank, hands the group and the held request, and sends the start slot to the
-miss engine. The miss
-engine enters the MSHR and the group into the set chain in that cycle, and no other
-decision of the set can come between the allocation and this point. The placement has
-the bank write port and the hold output ahead of stages 3 and 4. One placement is in
-flight at a time.
+miss engine. The miss engine enters the MSHR and the group into the set chain in that
+cycle, and no other decision of the set can come between the allocation and this point.
+The placement has the bank write port and the hold output ahead of stages 3 and 4. One
+placement is in flight at a time.
 
 .. list-table::
    :header-rows: 1
@@ -221,9 +220,9 @@ flight at a time.
    * - t
      - Allocation in stage 3. The victim selector is asked, and the far reads may start.
    * - t + ``VSEL_LATENCY``
-     - The layout is built.
+     - The victim selector answers, and the layout is built.
    * - t + ``VSEL_LATENCY`` + 1
-     - The layout is written, at the earliest.
+     - The update record is filled. The layout is written, at the earliest.
 
 While the placement is in flight, a younger read or write to the new super-block whose
 line is in the footprint attaches to it, unless it asks for the demanded line. It
@@ -504,13 +503,13 @@ decision, so updates lose at most one cycle per decision.
 
 A super-block miss issues its lookup once every older update has been handed to the
 predictor, which can be in the same cycle as the last of them (see Super-block miss
-placement). The lookup does not wait
-for those updates to be written. The queue entries accepted up to and including the
-lookup's cycle are marked as older, and the result is formed from the row and the marked
-entries of the same history set. It is the result the lookup would have had if every
-marked update had been written first. An update leaves the queue in its read cycle, and
-none starts in the lookup's cycle, so every update that is not marked is already in the
-row the lookup reads, from the table or through the forward.
+placement). The lookup does not wait for those updates to be written. The queue entries
+accepted up to and including the lookup's cycle are marked as older, and the result is
+formed from the row and the marked entries of the same history set. It is the result the
+lookup would have had if every marked update had been written first. An update leaves
+the queue in its read cycle, and none starts in the lookup's cycle, so every update that
+is not marked is already in the row the lookup reads, from the table or through the
+forward.
 
 The rule relies on every update making its key the most recent in its set. The lowest
 invalid way or the way of rank 3 takes a new key, so a set behaves as a recency stack of
