@@ -94,10 +94,14 @@ module plc_tag_updates
     if (fill_i) update_q[fill_idx_i] <= fill_update_i;
   end
 
+  // Records between the head and the filled one
+  logic [REC_W-1:0] fill_age;
+
+  assign fill_age = fill_idx_i - head_q;
+
   `PLC_ASSERT(a_push_space, push || reserve_i |-> space_o)
   `PLC_ASSERT(a_push_or_reserve, !(push_i && reserve_i))
-  `PLC_ASSERT(a_fill_reserved,
-              fill_i |-> !filled_q[fill_idx_i] && (REC_W + 1)'(fill_idx_i - head_q) < count_q)
+  `PLC_ASSERT(a_fill_reserved, fill_i |-> !filled_q[fill_idx_i] && (REC_W + 1)'(fill_age) < count_q)
   `PLC_ASSERT(a_update_stable, update_valid_o && !update_ready_i |=> $stable(update_o))
 
 endmodule

@@ -3,3 +3,4 @@ rtl/pkg/plc_pkg.sv
 -f rtl/ram/ram.f
 -f rtl/predictor/predictor.f
 dv/unit/predictor/tb.sv
+rtl/tag_pipe/plc_tag_updates.sv

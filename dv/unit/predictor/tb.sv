@@ -37,6 +37,64 @@ module tb;
       .update_ready_o(update_ready)
   );
 
+  // Update queue of the tag pipeline, with records reserved and filled later
+  localparam int unsigned RECORDS = 4;
+  localparam int unsigned REC_W = $clog2(RECORDS);
+  localparam int unsigned QUEUE_OPERATIONS = 20000;
+
+  logic queue_push;
+  logic [TAGS:0] queue_push_valid;
+  pred_update_t [TAGS:0] queue_push_update;
+  logic queue_reserve;
+  logic [REC_W-1:0] queue_reserve_idx;
+  logic queue_fill;
+  logic [REC_W-1:0] queue_fill_idx;
+  logic [TAGS:0] queue_fill_valid;
+  pred_update_t [TAGS:0] queue_fill_update;
+  logic queue_space;
+  logic queue_drained;
+  logic queue_out_valid;
+  pred_update_t queue_out;
+  logic queue_out_ready;
+
+  plc_tag_updates #(
+      .RECORDS(RECORDS)
+  ) queue (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .push_i        (queue_push),
+      .push_valid_i  (queue_push_valid),
+      .push_update_i (queue_push_update),
+      .reserve_i     (queue_reserve),
+      .reserve_idx_o (queue_reserve_idx),
+      .fill_i        (queue_fill),
+      .fill_idx_i    (queue_fill_idx),
+      .fill_valid_i  (queue_fill_valid),
+      .fill_update_i (queue_fill_update),
+      .space_o       (queue_space),
+      .drained_o     (queue_drained),
+      .update_valid_o(queue_out_valid),
+      .update_o      (queue_out),
+      .update_ready_i(queue_out_ready)
+  );
+
+  // Queue model: records in decision order, a reserved one without its updates yet
+  typedef struct {
+    bit filled;
+    int index;
+    pred_update_t updates[$];
+  } model_record_t;
+
+  model_record_t records[$];
+  int queue_handed = 0;
+  int queue_stopped = 0;
+
+  function automatic void record_updates(ref pred_update_t updates[$], input logic [TAGS:0] valid,
+                                         input pred_update_t [TAGS:0] items);
+    updates.delete();
+    for (int i = 0; i <= TAGS; i++) if (valid[i]) updates.push_back(items[i]);
+  endfunction
+
   // Table model: per set, ways with ptag, footprint and recency rank
   typedef struct {
     bit valid;
@@ -145,6 +203,123 @@ module tb;
     if (!want.hit && stale.hit) bypass_evictions++;
     if (want.hit && stale.hit && want.footprint != stale.footprint) bypass_refreshes++;
   endfunction
+
+  // Check the update queue against its model
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit handed;
+      bit pop;
+      handed = queue_out_valid && queue_out_ready;
+      pop = records.size() != 0 && records[0].filled &&
+          (records[0].updates.size() == 0 || (records[0].updates.size() == 1 && handed));
+      if (records.size() != 0 && !records[0].filled) begin
+        queue_stopped++;
+        if (queue_out_valid) begin
+          failed++;
+          $display("FAIL update queue handed an update past a reserved record");
+        end
+      end
+      if (queue_drained != (records.size() == 0 || (records.size() == 1 && pop))) begin
+        failed++;
+        $display("FAIL update queue drained flag %0b with %0d records", queue_drained,
+                 records.size());
+      end
+      if (handed) begin
+        if (records.size() == 0 || !records[0].filled || records[0].updates.size() == 0) begin
+          failed++;
+          $display("FAIL update queue handed an update with none due");
+        end else begin
+          if (queue_out == records[0].updates[0]) passed++;
+          else begin
+            failed++;
+            $display("FAIL update queue handed key %h, expected %h", queue_out.key,
+                     records[0].updates[0].key);
+          end
+          void'(records[0].updates.pop_front());
+          queue_handed++;
+        end
+      end
+      if (pop) void'(records.pop_front());
+      if (queue_fill) begin
+        int found;
+        found = -1;
+        foreach (records[i]) begin
+          if (!records[i].filled && records[i].index == int'(queue_fill_idx)) found = i;
+        end
+        if (found < 0) begin
+          failed++;
+          $display("FAIL fill of record %0d, which is not reserved", queue_fill_idx);
+        end else begin
+          records[found].filled = 1'b1;
+          record_updates(records[found].updates, queue_fill_valid, queue_fill_update);
+        end
+      end
+      if ((queue_push && queue_push_valid != '0) || queue_reserve) begin
+        model_record_t item;
+        item.filled = !queue_reserve;
+        item.index = int'(queue_reserve_idx);
+        item.updates.delete();
+        if (!queue_reserve) record_updates(item.updates, queue_push_valid, queue_push_update);
+        records.push_back(item);
+      end
+    end
+  end
+
+  // Random pushes, reservations and late fills, with a random ready
+  task automatic queue_traffic(int operations);
+    int waiting[$];
+    int age[$];
+    for (int n = 0; n < operations; n++) begin
+      @(negedge clk);
+      queue_push = 1'b0;
+      queue_reserve = 1'b0;
+      queue_fill = 1'b0;
+      queue_out_ready = $urandom_range(99) < 60;
+      for (int i = 0; i < age.size(); i++) age[i]++;
+      if (waiting.size() != 0 && age[0] > 12 && $urandom_range(99) < 20) begin
+        queue_fill = 1'b1;
+        queue_fill_idx = REC_W'(waiting.pop_front());
+        void'(age.pop_front());
+        queue_fill_valid = (TAGS + 1)'($urandom_range(3) == 0 ? 0 : $urandom());
+        for (int i = 0; i <= TAGS; i++) begin
+          queue_fill_update[i].key = key_for($urandom_range(7), $urandom_range(31));
+          queue_fill_update[i].used = {$urandom(), $urandom()};
+        end
+      end
+      if (queue_space && $urandom_range(99) < 50) begin
+        if ($urandom_range(99) < 40 && waiting.size() < 2) begin
+          queue_reserve = 1'b1;
+          waiting.push_back(int'(queue_reserve_idx));
+          age.push_back(0);
+        end else begin
+          queue_push = 1'b1;
+          queue_push_valid = (TAGS + 1)'($urandom());
+          for (int i = 0; i <= TAGS; i++) begin
+            queue_push_update[i].key = key_for($urandom_range(7), $urandom_range(31));
+            queue_push_update[i].used = {$urandom(), $urandom()};
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    queue_push = 1'b0;
+    queue_reserve = 1'b0;
+    queue_fill = 1'b0;
+    while (waiting.size() != 0) begin
+      queue_fill = 1'b1;
+      queue_fill_idx = REC_W'(waiting.pop_front());
+      queue_fill_valid = '0;
+      @(negedge clk);
+    end
+    queue_fill = 1'b0;
+    queue_out_ready = 1'b1;
+    repeat (4 * (TAGS + 1) * RECORDS) @(negedge clk);
+    check(records.size() == 0 && queue_drained, "update queue drained at the end");
+    $display("predictor: update queue handed %0d updates, stopped at a reserved record %0d cycles",
+             queue_handed, queue_stopped);
+    check(queue_handed > 1000, "update queue handed updates");
+    check(queue_stopped > 1000, "update queue stopped at reserved records");
+  endtask
 
   // Apply handshakes to the models in acceptance order; same-cycle updates come first. The
   // written model follows the DUT's own table writes, and is used only to classify lookups.
@@ -332,6 +507,15 @@ module tb;
     lookup_valid = 1'b0;
     update = '0;
     lookup_key = '0;
+    queue_push = 1'b0;
+    queue_push_valid = '0;
+    queue_push_update = '0;
+    queue_reserve = 1'b0;
+    queue_fill = 1'b0;
+    queue_fill_idx = '0;
+    queue_fill_valid = '0;
+    queue_fill_update = '0;
+    queue_out_ready = 1'b0;
     void'($urandom(32'h5EED_0002));
     model_reset(table_model);
     model_reset(written_model);
@@ -444,6 +628,9 @@ module tb;
              lookup_forwards, update_forwards);
     check(lookup_forwards > 100, "lookups took the row being written");
     check(update_forwards > 100, "updates took the row being written");
+
+    $display("predictor: %0d operations on the tag pipeline's update queue", QUEUE_OPERATIONS);
+    queue_traffic(QUEUE_OPERATIONS);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "predictor unit test failed");
