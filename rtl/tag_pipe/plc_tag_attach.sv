@@ -15,6 +15,7 @@ module plc_tag_attach
     input  pipe_req_t                      alloc_req_i,
     input  line_vec_t                      alloc_footprint_i,
     input  logic                           open_i,
+    input  logic                           s2_fire_i,
     // candidate in S2
     input  logic                           s2_access_i,
     input  pipe_req_t                      s2_req_i,
@@ -31,7 +32,14 @@ module plc_tag_attach
     output logic         [       1:0]      level_o
 );
 
+  // Attached requests wait in the hold queue for a placement that itself needs a hold
+  // queue entry, so at most half the queue attaches to one placement. The other entries
+  // hold requests of older operations, which drain without the placement.
+  localparam int unsigned ATTACH_MAX = HOLD_ENTRIES / 2;
+
   logic valid_q;
+  logic [HOLD_IDX_W:0] count_q;
+  logic [HOLD_IDX_W:0] count;
   logic [TAG_W-1:0] tag_q;
   logic [SET_W-1:0] set_q;
   logic [LINE_W-1:0] line_q;
@@ -63,7 +71,9 @@ module plc_tag_attach
     set = alloc_i ? alloc_req_i.set : set_q;
     line = alloc_i ? alloc_req_i.line : line_q;
     footprint = alloc_i ? alloc_footprint_i : footprint_q;
-    s2_attach_o = (alloc_i || open_i) && s2_access_i && s2_req_i.set == set &&
+    count = alloc_i ? '0 : count_q;
+    s2_attach_o = (alloc_i || open_i) && count < (HOLD_IDX_W + 1)'(ATTACH_MAX) &&
+        s2_access_i && s2_req_i.set == set &&
         s2_req_i.tag == tag && footprint[s2_req_i.line] && s2_req_i.line != line;
   end
 
@@ -85,8 +95,13 @@ module plc_tag_attach
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) valid_q <= 1'b0;
-    else if (alloc_i) valid_q <= 1'b1;
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      count_q <= '0;
+    end else begin
+      if (alloc_i) valid_q <= 1'b1;
+      count_q <= count + (HOLD_IDX_W + 1)'(s2_fire_i && s2_attach_o);
+    end
   end
 
   always_ff @(posedge clk_i) begin

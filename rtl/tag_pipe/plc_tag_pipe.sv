@@ -280,6 +280,7 @@ module plc_tag_pipe
       .alloc_req_i      (s3_req_q),
       .alloc_footprint_i(s3_footprint),
       .open_i           (place_busy && !place_finish),
+      .s2_fire_i        (s2_fire),
       .s2_access_i      (s2_access),
       .s2_req_i         (s2_req_q),
       .s2_attach_o      (s2_attach),
