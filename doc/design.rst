@@ -234,6 +234,12 @@ written in acceptance order. An attached request that reaches stage 4 before the
 slot is known waits there for it, and the placement waits while an attached request is
 in stage 3.
 
+Attached requests wait in the hold queue for an MSHR whose placement still needs a hold
+queue entry of its own. At most ``HOLD_ENTRIES`` / 2 requests therefore attach to one
+placement, and later ones wait in stage 2. The other entries hold requests of older
+operations, which drain without the placement, so its demanded request always finds
+room.
+
 Every other request to the set waits in stage 2 until the layout is written, and then
 takes it through the forward. Requests to other sets pass. Block misses, maintenance
 steps and repair steps are decided in one step in stage 3 as before. They wait for a
