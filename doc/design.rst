@@ -576,7 +576,7 @@ Budgets
        such a stream for 4 to 5 cycles per miss, mostly while the first attached read
        waits in stage 4 for the start slot. The
        stream is held much lower by the 32-entry hold queue, because its reads wait for
-       the whole fill. The miss_stream_fp test measures 0.216 busy.
+       the whole fill. The miss_stream_fp test measures 0.219 busy.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer
