@@ -18,10 +18,10 @@ module plc_hold_queue
     output cam_query_t              look_o,
     input  logic                    look_nb_i,
     input  logic                    in_place_i,
-    input  logic                    place_valid_i,
-    input  logic       [MSHR_W-1:0] place_mshr_i,
-    input  logic                    place_nb_i,
-    input  logic       [LINE_W-1:0] place_line_i,
+    input  logic                    moved_valid_i,
+    input  logic       [MSHR_W-1:0] moved_mshr_i,
+    input  logic                    moved_nb_i,
+    input  logic       [LINE_W-1:0] moved_line_i,
     output logic                    release_o,
     output logic       [MSHR_W-1:0] release_mshr_o,
     output cam_query_t              check_o,
@@ -98,12 +98,12 @@ module plc_hold_queue
   assign look_o       = look_q;
 
   // Mark entries whose line their operation has put in place
-  logic [HOLD_ENTRIES-1:0] place_match;
+  logic [HOLD_ENTRIES-1:0] moved_match;
 
   always_comb begin
     for (int i = 0; i < HOLD_ENTRIES; i++) begin
-      place_match[i] = place_valid_i && valid_q[i] && mshr_q[i] == place_mshr_i &&
-          nb_q[i] == place_nb_i && line_q[i].line == place_line_i &&
+      moved_match[i] = moved_valid_i && valid_q[i] && mshr_q[i] == moved_mshr_i &&
+          nb_q[i] == moved_nb_i && line_q[i].line == moved_line_i &&
           !(look_valid_q && look_idx_q == HOLD_IDX_W'(i));
     end
   end
@@ -112,7 +112,7 @@ module plc_hold_queue
     if (!rst_ni) begin
       placed_q <= '0;
     end else begin
-      placed_q <= placed_q | place_match;
+      placed_q <= placed_q | moved_match;
       if (look_valid_q) placed_q[look_idx_q] <= in_place_i;
       if (insert_o) placed_q[free_idx] <= 1'b0;
     end

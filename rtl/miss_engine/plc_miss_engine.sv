@@ -25,10 +25,10 @@ module plc_miss_engine
     input  cam_query_t                   hold_look_i,
     output logic                         hold_look_nb_o,
     output logic                         hold_in_place_o,
-    output logic                         place_valid_o,
-    output logic        [    MSHR_W-1:0] place_mshr_o,
-    output logic                         place_nb_o,
-    output logic        [    LINE_W-1:0] place_line_o,
+    output logic                         moved_valid_o,
+    output logic        [    MSHR_W-1:0] moved_mshr_o,
+    output logic                         moved_nb_o,
+    output logic        [    LINE_W-1:0] moved_line_o,
     input  logic                         hold_release_i,
     input  logic        [    MSHR_W-1:0] hold_release_mshr_i,
     input  cam_query_t                   hold_check_i,
@@ -325,10 +325,10 @@ module plc_miss_engine
       .near_ready_i (near_ready_i),
       .placed_own_o (placed_own),
       .placed_nb_o  (placed_nb),
-      .place_valid_o(place_valid_o),
-      .place_mshr_o (place_mshr_o),
-      .place_nb_o   (place_nb_o),
-      .place_line_o (place_line_o)
+      .moved_valid_o(moved_valid_o),
+      .moved_mshr_o (moved_mshr_o),
+      .moved_nb_o   (moved_nb_o),
+      .moved_line_o (moved_line_o)
   );
 
   // Store moved lines

@@ -35,10 +35,10 @@ module plc_mshr_near
     input  logic                         near_ready_i,
     output line_vec_t   [     MSHRS-1:0] placed_own_o,
     output line_vec_t   [     MSHRS-1:0] placed_nb_o,
-    output logic                         place_valid_o,
-    output logic        [    MSHR_W-1:0] place_mshr_o,
-    output logic                         place_nb_o,
-    output logic        [    LINE_W-1:0] place_line_o
+    output logic                         moved_valid_o,
+    output logic        [    MSHR_W-1:0] moved_mshr_o,
+    output logic                         moved_nb_o,
+    output logic        [    LINE_W-1:0] moved_line_o
 );
 
   typedef enum logic [1:0] {
@@ -232,10 +232,10 @@ module plc_mshr_near
   logic placed;
   line_vec_t [MSHRS-1:0] placed_own_q;
   line_vec_t [MSHRS-1:0] placed_nb_q;
-  logic place_valid_q;
-  logic [MSHR_W-1:0] place_mshr_q;
-  logic place_nb_q;
-  logic [LINE_W-1:0] place_line_q;
+  logic moved_valid_q;
+  logic [MSHR_W-1:0] moved_mshr_q;
+  logic moved_nb_q;
+  logic [LINE_W-1:0] moved_line_q;
 
   assign placed = out_valid_q && near_ready_i && out_place_q;
 
@@ -243,9 +243,9 @@ module plc_mshr_near
     if (!rst_ni) begin
       placed_own_q  <= '0;
       placed_nb_q   <= '0;
-      place_valid_q <= 1'b0;
+      moved_valid_q <= 1'b0;
     end else begin
-      place_valid_q <= placed;
+      moved_valid_q <= placed;
       if (placed && out_nb_q) placed_nb_q[out_mshr_q][out_line_q] <= 1'b1;
       if (placed && !out_nb_q) placed_own_q[out_mshr_q][out_line_q] <= 1'b1;
       if (alloc_i) begin
@@ -257,18 +257,18 @@ module plc_mshr_near
 
   always_ff @(posedge clk_i) begin
     if (placed) begin
-      place_mshr_q <= out_mshr_q;
-      place_nb_q   <= out_nb_q;
-      place_line_q <= out_line_q;
+      moved_mshr_q <= out_mshr_q;
+      moved_nb_q   <= out_nb_q;
+      moved_line_q <= out_line_q;
     end
   end
 
   assign placed_own_o  = placed_own_q;
   assign placed_nb_o   = placed_nb_q;
-  assign place_valid_o = place_valid_q;
-  assign place_mshr_o  = place_mshr_q;
-  assign place_nb_o    = place_nb_q;
-  assign place_line_o  = place_line_q;
+  assign moved_valid_o = moved_valid_q;
+  assign moved_mshr_o  = moved_mshr_q;
+  assign moved_nb_o    = moved_nb_q;
+  assign moved_line_o  = moved_line_q;
 
   // Advance move-buffer entries
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -218,10 +218,10 @@ module plc_slice
   cam_query_t hold_look;
   logic hold_look_nb;
   logic hold_in_place;
-  logic place_valid;
-  logic [MSHR_W-1:0] place_mshr;
-  logic place_nb;
-  logic [LINE_W-1:0] place_line;
+  logic moved_valid;
+  logic [MSHR_W-1:0] moved_mshr;
+  logic moved_nb;
+  logic [LINE_W-1:0] moved_line;
   logic hold_release;
   logic [MSHR_W-1:0] hold_release_mshr;
   logic [MSHRS-1:0] op_ready;
@@ -528,10 +528,10 @@ module plc_slice
       .hold_look_i        (hold_look),
       .hold_look_nb_o     (hold_look_nb),
       .hold_in_place_o    (hold_in_place),
-      .place_valid_o      (place_valid),
-      .place_mshr_o       (place_mshr),
-      .place_nb_o         (place_nb),
-      .place_line_o       (place_line),
+      .moved_valid_o      (moved_valid),
+      .moved_mshr_o       (moved_mshr),
+      .moved_nb_o         (moved_nb),
+      .moved_line_o       (moved_line),
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
       .hold_check_i       (hold_check),
@@ -634,10 +634,10 @@ module plc_slice
       .look_o        (hold_look),
       .look_nb_i     (hold_look_nb),
       .in_place_i    (hold_in_place),
-      .place_valid_i (place_valid),
-      .place_mshr_i  (place_mshr),
-      .place_nb_i    (place_nb),
-      .place_line_i  (place_line),
+      .moved_valid_i (moved_valid),
+      .moved_mshr_i  (moved_mshr),
+      .moved_nb_i    (moved_nb),
+      .moved_line_i  (moved_line),
       .release_o     (hold_release),
       .release_mshr_o(hold_release_mshr),
       .check_o       (hold_check),

@@ -18,10 +18,10 @@ module tb;
   cam_query_t look;
   logic look_nb;
   logic in_place;
-  logic place_valid;
-  logic [MSHR_W-1:0] place_mshr;
-  logic place_nb;
-  logic [LINE_W-1:0] place_line;
+  logic moved_valid;
+  logic [MSHR_W-1:0] moved_mshr;
+  logic moved_nb;
+  logic [LINE_W-1:0] moved_line;
   logic release_pulse;
   logic [MSHR_W-1:0] release_mshr;
   logic near_valid;
@@ -65,10 +65,10 @@ module tb;
       .look_o        (look),
       .look_nb_i     (look_nb),
       .in_place_i    (in_place),
-      .place_valid_i (place_valid),
-      .place_mshr_i  (place_mshr),
-      .place_nb_i    (place_nb),
-      .place_line_i  (place_line),
+      .moved_valid_i (moved_valid),
+      .moved_mshr_i  (moved_mshr),
+      .moved_nb_i    (moved_nb),
+      .moved_line_i  (moved_line),
       .release_o     (release_pulse),
       .release_mshr_o(release_mshr),
       .check_o       (check_line),
@@ -148,22 +148,22 @@ module tb;
     if (pool.size() != 0 && $urandom_range(99) < 70) begin
       entry_t entry;
       entry = pool[$urandom_range(pool.size()-1)];
-      place_mshr = MSHR_W'(entry.mshr);
-      place_nb = entry.nb;
-      place_line = LINE_W'(entry.line);
+      moved_mshr = MSHR_W'(entry.mshr);
+      moved_nb = entry.nb;
+      moved_line = LINE_W'(entry.line);
     end else begin
-      place_mshr = MSHR_W'($urandom_range(MSHRS - 1));
-      place_nb   = 1'($urandom_range(1));
-      place_line = LINE_W'($urandom_range(LINE_POOL - 1));
+      moved_mshr = MSHR_W'($urandom_range(MSHRS - 1));
+      moved_nb   = 1'($urandom_range(1));
+      moved_line = LINE_W'($urandom_range(LINE_POOL - 1));
     end
   endtask
 
   // Mark a report in the vectors and in the entries that were already waiting
   task automatic apply_place();
-    placed[place_mshr][place_nb][place_line] = 1'b1;
+    placed[moved_mshr][moved_nb][moved_line] = 1'b1;
     foreach (pool[i]) begin
-      if (pool[i].mshr == 32'(place_mshr) && pool[i].nb == place_nb &&
-          pool[i].line == 32'(place_line)) begin
+      if (pool[i].mshr == 32'(moved_mshr) && pool[i].nb == moved_nb &&
+          pool[i].line == 32'(moved_line)) begin
         pool[i].placed = 1'b1;
       end
     end
@@ -222,13 +222,13 @@ module tb;
   // Report one line in place for one cycle
   task automatic place_one(input int unsigned mshr, input bit nb, input int unsigned line);
     @(negedge clk);
-    place_mshr  = MSHR_W'(mshr);
-    place_nb    = nb;
-    place_line  = LINE_W'(line);
-    place_valid = 1'b1;
+    moved_mshr  = MSHR_W'(mshr);
+    moved_nb    = nb;
+    moved_line  = LINE_W'(line);
+    moved_valid = 1'b1;
     placed[mshr][nb][line] = 1'b1;
     @(negedge clk);
-    place_valid = 1'b0;
+    moved_valid = 1'b0;
   endtask
 
   // Collect what leaves over a number of cycles
@@ -311,10 +311,10 @@ module tb;
     hold_valid = 1'b0;
     hold_req = '0;
     op_ready = '0;
-    place_valid = 1'b0;
-    place_mshr = '0;
-    place_nb = 1'b0;
-    place_line = '0;
+    moved_valid = 1'b0;
+    moved_mshr = '0;
+    moved_nb = 1'b0;
+    moved_line = '0;
     for (int unsigned m = 0; m < MSHRS; m++) placed[m] = '0;
     near_ready  = 1'b0;
     prev_valid  = 1'b0;
@@ -367,8 +367,8 @@ module tb;
       end
 
       // Report a line in place now and then
-      place_valid = $urandom_range(99) < rise_pct * 2;
-      if (place_valid) new_place();
+      moved_valid = $urandom_range(99) < rise_pct * 2;
+      if (moved_valid) new_place();
 
       // Drive a request (held stable until taken) and the near ready
       if (!hold_valid && $urandom_range(99) < send_pct) begin
@@ -381,7 +381,7 @@ module tb;
       // Snapshot what the next pick may see, before this cycle's report lands
       snapshot = pool;
       ready_snapshot = op_ready;
-      if (place_valid) apply_place();
+      if (moved_valid) apply_place();
 
       // The entry inserted last cycle takes its line state now
       begin
@@ -456,7 +456,7 @@ module tb;
     // Drain everything with op_ready up
     @(negedge clk);
     hold_valid  = 1'b0;
-    place_valid = 1'b0;
+    moved_valid = 1'b0;
     op_ready    = '1;
     near_ready  = 1'b1;
     repeat (200) begin
