@@ -95,17 +95,57 @@ module plc_vsel_place
     end
   end
 
-  // Stage 2: gaps and candidate runs
+  // Balanced reductions
+  typedef logic [TAGS-1:0][RANK_W-1:0] rank_row_t;
+
+  function automatic logic [TAGS-1:0] below(input int n);
+    logic [TAGS-1:0] mask;
+    for (int b = 0; b < TAGS; b++) mask[b] = b < n;
+    return mask;
+  endfunction
+
+  function automatic logic [RANK_W-1:0] min_rank(input rank_row_t value);
+    logic [2*TAGS-1:1][RANK_W-1:0] node;
+    for (int n = 0; n < TAGS; n++) node[TAGS+n] = value[n];
+    for (int n = TAGS - 1; n >= 1; n--) begin
+      node[n] = (node[2*n+1] < node[2*n]) ? node[2*n+1] : node[2*n];
+    end
+    return node[1];
+  endfunction
+
+  function automatic logic [SUM_W-1:0] sum_ranks(input rank_row_t value);
+    logic [2*TAGS-1:1][SUM_W-1:0] node;
+    for (int n = 0; n < TAGS; n++) node[TAGS+n] = SUM_W'(value[n]);
+    for (int n = TAGS - 1; n >= 1; n--) node[n] = node[2*n] + node[2*n+1];
+    return node[1];
+  endfunction
+
+  function automatic logic [NUM_W-1:0] count_ones(input logic [TAGS-1:0] value);
+    logic [2*TAGS-1:1][NUM_W-1:0] node;
+    for (int n = 0; n < TAGS; n++) node[TAGS+n] = NUM_W'(value[n]);
+    for (int n = TAGS - 1; n >= 1; n--) node[n] = node[2*n] + node[2*n+1];
+    return node[1];
+  endfunction
+
+  // Running minimum by recursive doubling
+  function automatic rank_row_t running_min(input rank_row_t value);
+    rank_row_t scan;
+    rank_row_t next;
+    scan = value;
+    for (int shift = 1; shift < TAGS; shift *= 2) begin
+      next = scan;
+      for (int j = shift; j < TAGS; j++) begin
+        if (scan[j-shift] < scan[j]) next[j] = scan[j-shift];
+      end
+      scan = next;
+    end
+    return scan;
+  endfunction
+
+  // Stage 2: gaps
   logic [TAGS-1:0] fit;
   logic [TAGS-1:0][SPAN_W-1:0] gap;
   logic [TAGS-1:0][SLOT_W-1:0] gap_place;
-  logic [TAGS-1:0] cand;
-  logic [TAGS-1:0][SPAN_W-1:0] run_span;
-  logic [TAGS-1:0][SLOT_W-1:0] run_place;
-  logic [TAGS-1:0][NUM_W-1:0] run_len;
-  logic [TAGS-1:0][RANK_W-1:0] run_min;
-  logic [TAGS-1:0][SUM_W-1:0] run_sum;
-  logic [TAGS-1:0][TAGS-1:0] run_mask;
 
   always_comb begin
     for (int k = 0; k < TAGS; k++) begin
@@ -114,34 +154,72 @@ module plc_vsel_place
       fit[k] = NUM_W'(k) < r1_count_q && gap[k] >= r1_need_q;
       gap_place[k] = r1_end_q[k];
     end
+  end
 
+  // Stage 2: candidate runs
+  logic [TAGS-1:0] cand;
+  logic [TAGS-1:0][SPAN_W-1:0] run_span;
+  logic [TAGS-1:0][SLOT_W-1:0] run_place;
+  logic [TAGS-1:0][NUM_W-1:0] run_len;
+  logic [TAGS-1:0][RANK_W-1:0] run_min;
+  logic [TAGS-1:0][SUM_W-1:0] run_sum;
+  logic [TAGS-1:0][TAGS-1:0] run_mask;
+
+  // Member n of the run from resident i is resident i + n. The span after every member is
+  // compared at once, and the first span that covers the block closes the run.
+  always_comb begin
     for (int i = 0; i < TAGS; i++) begin
       logic [SLOT_W-1:0] end_prev;
-      logic found;
+      logic [TAGS-1:0][SPAN_W-1:0] span;
+      logic [TAGS-1:0] covers;
+      logic [TAGS-1:0] member;
+      logic [TAGS-1:0] last;
+      logic [TAGS-1:0] at_count;
+      rank_row_t min_leaf;
+      rank_row_t sum_leaf;
+
+      // Spans after each member
       end_prev = (i == 0) ? r1_end_q[r1_count_q-1'b1] : r1_end_q[i-1];
-      cand[i] = NUM_W'(i) < r1_count_q;
-      found = 1'b0;
-      run_span[i] = SPAN_W'(ROW_SLOTS);
-      run_place[i] = r1_start_q[i];
-      run_len[i] = r1_count_q;
-      run_min[i] = '1;
-      run_sum[i] = '0;
-      run_mask[i] = '0;
-      for (int m = 1; m <= TAGS; m++) begin
-        logic [SPAN_W-1:0] span;
-        span = (NUM_W'(m) == r1_count_q) ? SPAN_W'(ROW_SLOTS) : {1'b0, r1_start_q[i+m] - end_prev};
-        if (!found) begin
-          if (r1_rank_q[i+m-1] < run_min[i]) run_min[i] = r1_rank_q[i+m-1];
-          run_sum[i] = run_sum[i] + SUM_W'(r1_rank_q[i+m-1]);
-          run_mask[i][r1_way_q[i+m-1]] = 1'b1;
-          if (NUM_W'(m) <= r1_count_q && span >= r1_need_q) begin
-            found = 1'b1;
-            run_span[i] = span;
-            run_len[i] = NUM_W'(m);
-            run_place[i] = (NUM_W'(m) == r1_count_q) ? r1_start_q[i] : end_prev;
+      for (int n = 0; n < TAGS; n++) begin
+        if (NUM_W'(n + 1) == r1_count_q) span[n] = SPAN_W'(ROW_SLOTS);
+        else span[n] = {1'b0, r1_start_q[i+n+1] - end_prev};
+        covers[n] = NUM_W'(n + 1) <= r1_count_q && span[n] >= r1_need_q;
+      end
+
+      // Close the run at the first covering span
+      for (int n = 0; n < TAGS; n++) begin
+        member[n]   = (covers & below(n)) == '0;
+        last[n]     = member[n] && covers[n];
+        at_count[n] = last[n] && NUM_W'(n + 1) == r1_count_q;
+        min_leaf[n] = member[n] ? r1_rank_q[i+n] : '1;
+        sum_leaf[n] = member[n] ? r1_rank_q[i+n] : '0;
+      end
+
+      // Score the members
+      cand[i]    = NUM_W'(i) < r1_count_q;
+      run_min[i] = min_rank(min_leaf);
+      run_sum[i] = sum_ranks(sum_leaf);
+      for (int w = 0; w < TAGS; w++) begin
+        logic [TAGS-1:0] holds;
+        for (int n = 0; n < TAGS; n++) holds[n] = member[n] && r1_way_q[i+n] == WAY_W'(w);
+        run_mask[i][w] = |holds;
+      end
+
+      // Length, span and place of the closed run
+      if (covers == '0) begin
+        run_len[i]  = r1_count_q;
+        run_span[i] = SPAN_W'(ROW_SLOTS);
+      end else begin
+        run_len[i]  = '0;
+        run_span[i] = '0;
+        for (int n = 0; n < TAGS; n++) begin
+          if (last[n]) begin
+            run_len[i]  = run_len[i] | NUM_W'(n + 1);
+            run_span[i] = run_span[i] | span[n];
           end
         end
       end
+      run_place[i] = (covers == '0 || at_count != '0) ? r1_start_q[i] : end_prev;
     end
   end
 
@@ -160,29 +238,53 @@ module plc_vsel_place
   // minimum rank, so each resident's step number can be computed without iterating.
   always_comb begin
     logic [SLOT_W-1:0] lru_start;
-    lru_start = r1_start_q[r1_lru_pos_q];
-    left_min = '0;
-    right_min = '0;
-    left_mask = '0;
-    right_mask = '0;
-    left_mask[0][r1_way_q[r1_lru_pos_q]] = 1'b1;
+    logic [WAY_W-1:0] lru_way;
+    rank_row_t left_rank;
+    rank_row_t right_rank;
+    logic [TAGS-1:0][WAY_W-1:0] left_way;
+    logic [TAGS-1:0][WAY_W-1:0] right_way;
+
+    // Gather both sides of the least recent resident
+    lru_start  = r1_start_q[r1_lru_pos_q];
+    lru_way    = r1_way_q[r1_lru_pos_q];
+    left_rank  = '1;
+    right_rank = '1;
+    left_way   = '0;
+    right_way  = '0;
     for (int j = 1; j < TAGS; j++) begin
-      logic [RANK_W-1:0] left_rank;
-      logic [RANK_W-1:0] right_rank;
-      left_rank = r1_rank_q[r1_lru_pos_q+r1_count_q-NUM_W'(j)];
-      right_rank = r1_rank_q[r1_lru_pos_q+NUM_W'(j)];
-      left_min[j] = (j == 1 || left_rank < left_min[j-1]) ? left_rank : left_min[j-1];
-      right_min[j] = (j == 1 || right_rank < right_min[j-1]) ? right_rank : right_min[j-1];
-      left_mask[j] = left_mask[j-1];
-      left_mask[j][r1_way_q[r1_lru_pos_q+r1_count_q-NUM_W'(j)]] = 1'b1;
-      right_mask[j] = right_mask[j-1];
-      right_mask[j][r1_way_q[r1_lru_pos_q+NUM_W'(j)]] = 1'b1;
+      left_rank[j]  = r1_rank_q[r1_lru_pos_q+r1_count_q-NUM_W'(j)];
+      right_rank[j] = r1_rank_q[r1_lru_pos_q+NUM_W'(j)];
+      left_way[j]   = r1_way_q[r1_lru_pos_q+r1_count_q-NUM_W'(j)];
+      right_way[j]  = r1_way_q[r1_lru_pos_q+NUM_W'(j)];
     end
+
+    // Running minimum of each side
+    left_min     = running_min(left_rank);
+    right_min    = running_min(right_rank);
+    left_min[0]  = '0;
+    right_min[0] = '0;
+
+    // Ways taken after j steps on each side
     for (int j = 0; j < TAGS; j++) begin
-      left_pos[j] = NUM_W'(j) - 1'b1;
-      for (int l = 1; l < TAGS; l++) begin
-        if (NUM_W'(l) < r1_count_q && right_min[l] > left_min[j]) left_pos[j] = left_pos[j] + 1'b1;
+      for (int w = 0; w < TAGS; w++) begin
+        logic [TAGS-1:0] left_hits;
+        logic [TAGS-1:0] right_hits;
+        for (int l = 0; l < TAGS; l++) begin
+          left_hits[l]  = l >= 1 && l <= j && left_way[l] == WAY_W'(w);
+          right_hits[l] = l >= 1 && l <= j && right_way[l] == WAY_W'(w);
+        end
+        left_mask[j][w]  = lru_way == WAY_W'(w) || left_hits != '0;
+        right_mask[j][w] = right_hits != '0;
       end
+    end
+
+    // Step of each left resident and the reach of each side
+    for (int j = 0; j < TAGS; j++) begin
+      logic [TAGS-1:0] ahead;
+      for (int l = 0; l < TAGS; l++) begin
+        ahead[l] = l >= 1 && NUM_W'(l) < r1_count_q && right_min[l] > left_min[j];
+      end
+      left_pos[j]    = NUM_W'(j) - 1'b1 + count_ones(ahead);
       left_reach[j]  = {1'b0, lru_start - r1_end_q[r1_lru_pos_q+r1_count_q-NUM_W'(j)-1'b1]};
       right_reach[j] = {1'b0, r1_start_q[r1_lru_pos_q+NUM_W'(j)+1'b1] - lru_start};
       left_place[j]  = r1_end_q[r1_lru_pos_q+r1_count_q-NUM_W'(j)-1'b1];
@@ -309,23 +411,38 @@ module plc_vsel_place
 
   // Stage 3: expansion length
   logic [TAGS-1:0] step_ok;
+  logic [TAGS-1:0] step_first;
   logic [TAGS-1:0][NUM_W-1:0] step_left;
   logic [TAGS-1:0][NUM_W-1:0] step_right;
+  logic [TAGS-1:0][TAGS-1:0] step_evict;
+  logic [TAGS-1:0][SLOT_W-1:0] step_place;
 
   always_comb begin
     for (int k = 0; k < TAGS; k++) begin
+      logic [TAGS-1:0] earlier;
       logic [SPAN_W:0] span;
-      step_left[k] = '0;
-      for (int j = 1; j < TAGS; j++) begin
-        if (NUM_W'(j) < r2_count_q && r2_left_pos_q[j] < NUM_W'(k)) begin
-          step_left[k] = step_left[k] + 1'b1;
-        end
+
+      // Split k steps between the sides
+      for (int j = 0; j < TAGS; j++) begin
+        earlier[j] = j >= 1 && NUM_W'(j) < r2_count_q && r2_left_pos_q[j] < NUM_W'(k);
       end
+      step_left[k] = count_ones(earlier);
       step_right[k] = NUM_W'(k) - step_left[k];
+
+      // Check the block fits
       span = (SPAN_W + 1)'(r2_left_reach_q[step_left[k]]) +
           (SPAN_W + 1)'(r2_right_reach_q[step_right[k]]);
       if (NUM_W'(k) + 1'b1 == r2_count_q) span = (SPAN_W + 1)'(ROW_SLOTS);
       step_ok[k] = NUM_W'(k) < r2_count_q && span >= (SPAN_W + 1)'(r2_need_q);
+
+      step_evict[k] = r2_left_mask_q[step_left[k]] | r2_right_mask_q[step_right[k]];
+      step_place[k] = (NUM_W'(k) + 1'b1 == r2_count_q) ?
+          r2_left_first_q[step_left[k]] : r2_left_place_q[step_left[k]];
+    end
+
+    // Take the fewest steps
+    for (int k = 0; k < TAGS; k++) begin
+      step_first[k] = step_ok[k] && (step_ok & below(k)) == '0;
     end
   end
 
@@ -333,36 +450,36 @@ module plc_vsel_place
   vsel_result_t result;
 
   always_comb begin
-    logic chosen;
-    chosen = 1'b0;
+    logic [TAGS-1:0] lowest;
     result = '0;
-    result.way = r2_free_way_q;
     if (r2_count_q != '0) begin
       if (r2_any_free_q && r2_fit_q != '0) begin
         for (int k = 0; k < TAGS; k++) begin
-          if (fit_win[k]) result.place = r2_gap_place_q[k];
+          if (fit_win[k]) result.place = result.place | r2_gap_place_q[k];
         end
       end else if (r2_policy_q == POLICY_MAX_MIN || r2_policy_q == POLICY_MAX_AVG) begin
         for (int a = 0; a < TAGS; a++) begin
           if (run_win[a]) begin
-            result.place = r2_run_place_q[a];
-            result.evict = r2_run_mask_q[a];
+            result.place = result.place | r2_run_place_q[a];
+            result.evict = result.evict | r2_run_mask_q[a];
           end
         end
       end else begin
         for (int k = 0; k < TAGS; k++) begin
-          if (step_ok[k] && !chosen) begin
-            chosen = 1'b1;
-            result.evict = r2_left_mask_q[step_left[k]] | r2_right_mask_q[step_right[k]];
-            result.place = (NUM_W'(k) + 1'b1 == r2_count_q) ?
-                r2_left_first_q[step_left[k]] : r2_left_place_q[step_left[k]];
+          if (step_first[k]) begin
+            result.place = result.place | step_place[k];
+            result.evict = result.evict | step_evict[k];
           end
         end
       end
-      for (int i = TAGS - 1; i >= 0; i--) begin
-        if (result.evict[i]) result.way = WAY_W'(i);
-      end
     end
+
+    // Take the lowest evicted way, or a free one
+    for (int i = 0; i < TAGS; i++) begin
+      lowest[i] = result.evict[i] && (result.evict & below(i)) == '0;
+      if (lowest[i]) result.way = result.way | WAY_W'(i);
+    end
+    if (result.evict == '0) result.way = r2_free_way_q;
   end
 
   logic r3_valid_q;
@@ -382,6 +499,7 @@ module plc_vsel_place
 
   `PLC_ASSERT(a_one_fit, r2_valid_q && r2_fit_q != '0 |-> $onehot(fit_win))
   `PLC_ASSERT(a_one_run, r2_valid_q && r2_cand_q != '0 |-> $onehot(run_win))
+  `PLC_ASSERT(a_one_step, r2_valid_q && step_ok != '0 |-> $onehot(step_first))
 
 `ifndef SYNTHESIS
   // Placement properties over the original request
