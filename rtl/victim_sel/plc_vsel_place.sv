@@ -167,19 +167,19 @@ module plc_vsel_place
 
   // Member n of the run from resident i is resident i + n. The span after every member is
   // compared at once, and the first span that covers the block closes the run.
-  always_comb begin
-    for (int i = 0; i < TAGS; i++) begin
-      logic [SLOT_W-1:0] end_prev;
-      logic [TAGS-1:0][SPAN_W-1:0] span;
-      logic [TAGS-1:0] covers;
-      logic [TAGS-1:0] member;
-      logic [TAGS-1:0] last;
-      logic [TAGS-1:0] at_count;
-      rank_row_t min_leaf;
-      rank_row_t sum_leaf;
+  for (genvar i = 0; i < TAGS; i++) begin : g_run
+    logic [SLOT_W-1:0] end_prev;
+    logic [TAGS-1:0][SPAN_W-1:0] span;
+    logic [TAGS-1:0] covers;
+    logic [TAGS-1:0] member;
+    logic [TAGS-1:0] last;
+    logic [TAGS-1:0] at_count;
+    rank_row_t min_leaf;
+    rank_row_t sum_leaf;
 
+    always_comb begin
       // Spans after each member
-      end_prev = (i == 0) ? r1_end_q[r1_count_q-1'b1] : r1_end_q[i-1];
+      end_prev = (i == 0) ? r1_end_q[r1_count_q-1'b1] : r1_end_q[(i+EXT-1)%EXT];
       for (int n = 0; n < TAGS; n++) begin
         if (NUM_W'(n + 1) == r1_count_q) span[n] = SPAN_W'(ROW_SLOTS);
         else span[n] = {1'b0, r1_start_q[i+n+1] - end_prev};
@@ -224,27 +224,24 @@ module plc_vsel_place
   end
 
   // Stage 2: expansion from the least recent resident
+  logic [SLOT_W-1:0] lru_start;
+  logic [WAY_W-1:0] lru_way;
+  rank_row_t left_rank;
+  rank_row_t right_rank;
+  logic [TAGS-1:0][WAY_W-1:0] left_way;
+  logic [TAGS-1:0][WAY_W-1:0] right_way;
   logic [TAGS-1:0][RANK_W-1:0] left_min;
   logic [TAGS-1:0][RANK_W-1:0] right_min;
-  logic [TAGS-1:0][ NUM_W-1:0] left_pos;
+  logic [TAGS-1:0][NUM_W-1:0] left_pos;
   logic [TAGS-1:0][SPAN_W-1:0] left_reach;
   logic [TAGS-1:0][SPAN_W-1:0] right_reach;
-  logic [TAGS-1:0][  TAGS-1:0] left_mask;
-  logic [TAGS-1:0][  TAGS-1:0] right_mask;
+  logic [TAGS-1:0][TAGS-1:0] left_mask;
+  logic [TAGS-1:0][TAGS-1:0] right_mask;
   logic [TAGS-1:0][SLOT_W-1:0] left_place;
   logic [TAGS-1:0][SLOT_W-1:0] left_first;
 
-  // Greedy expansion takes whole runs of the two sides in descending order of their running
-  // minimum rank, so each resident's step number can be computed without iterating.
+  // Gather both sides of the least recent resident
   always_comb begin
-    logic [SLOT_W-1:0] lru_start;
-    logic [WAY_W-1:0] lru_way;
-    rank_row_t left_rank;
-    rank_row_t right_rank;
-    logic [TAGS-1:0][WAY_W-1:0] left_way;
-    logic [TAGS-1:0][WAY_W-1:0] right_way;
-
-    // Gather both sides of the least recent resident
     lru_start  = r1_start_q[r1_lru_pos_q];
     lru_way    = r1_way_q[r1_lru_pos_q];
     left_rank  = '1;
@@ -257,15 +254,23 @@ module plc_vsel_place
       left_way[j]   = r1_way_q[r1_lru_pos_q+r1_count_q-NUM_W'(j)];
       right_way[j]  = r1_way_q[r1_lru_pos_q+NUM_W'(j)];
     end
+  end
 
-    // Running minimum of each side
+  // Take the running minimum of each side
+  always_comb begin
     left_min     = running_min(left_rank);
     right_min    = running_min(right_rank);
     left_min[0]  = '0;
     right_min[0] = '0;
+  end
 
-    // Ways taken after j steps on each side
-    for (int j = 0; j < TAGS; j++) begin
+  // Greedy expansion takes whole runs of the two sides in descending order of their running
+  // minimum rank, so each resident's step number can be computed without iterating.
+  for (genvar j = 0; j < TAGS; j++) begin : g_side
+    logic [TAGS-1:0] ahead;
+
+    always_comb begin
+      // Ways taken after j steps on each side
       for (int w = 0; w < TAGS; w++) begin
         logic [TAGS-1:0] left_hits;
         logic [TAGS-1:0] right_hits;
@@ -276,11 +281,8 @@ module plc_vsel_place
         left_mask[j][w]  = lru_way == WAY_W'(w) || left_hits != '0;
         right_mask[j][w] = right_hits != '0;
       end
-    end
 
-    // Step of each left resident and the reach of each side
-    for (int j = 0; j < TAGS; j++) begin
-      logic [TAGS-1:0] ahead;
+      // Step of left resident j and the reach of j steps
       for (int l = 0; l < TAGS; l++) begin
         ahead[l] = l >= 1 && NUM_W'(l) < r1_count_q && right_min[l] > left_min[j];
       end
