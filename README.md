@@ -127,8 +127,8 @@ and a far latency of 150 cycles.
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -183.1 ps (missed), 5,488 failing endpoints, all in the response scheduler | `make synth` |
 | Worst paths, whole slice | None stated | `plc_front_end` `rbuf_free_q` (the response buffer free list) to the read `plc_resp_order` `head_q`, -183.1 ps, 138 logic levels, and to `plc_resp_sched` `rd_error_q`, -114.3 ps | `make synth` |
-| Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 61,931 cells, worst slack +1,346.0 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
-| Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 271,471 cells, worst slack -319.3 ps (missed), 104 failing endpoints | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
+| Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 59,826 cells, worst slack +1,344.8 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
+| Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 258,087 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
 ## Known issues
 
@@ -156,11 +156,6 @@ and a far latency of 150 cycles.
   an accepted read and write it into the per-ID read order in the same cycle. The first
   synthesis gave -4,225.7 ps, from a priority loop in the read order's round-robin pick,
   which is now a binary tree. The free-list pick is the next to restructure or register.
-- At `TAGS` 16 the victim selector misses 333 MHz by 319.3 ps before placement. The
-  failing paths run from the first to the second stage of run scoring in `plc_vsel_place`
-  (the minimum rank of each candidate run and the LRU_EXPAND positions, 86 logic levels).
-  Splitting that stage changes the selector's latency and the stage contracts of the
-  proofs, and has not been done.
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
 - Three properties are still proved only on the cut layouts of the whole-selector tasks:
