@@ -369,6 +369,7 @@ module plc_vsel_place
   end
 
   // Stage 3: scored runs
+  logic [TAGS-1:0][TAGS-1:0] run_beats;
   logic [TAGS-1:0] run_win;
 
   function automatic logic run_better(
@@ -391,22 +392,22 @@ module plc_vsel_place
     return a < b;
   endfunction
 
+  // Compare every pair of runs
+  always_comb begin
+    for (int a = 0; a < TAGS; a++) begin
+      for (int b = 0; b < TAGS; b++) begin
+        run_beats[a][b] = run_better(a, b, r2_policy_q, r2_run_min_q, r2_run_sum_q, r2_run_len_q,
+                                     r2_run_span_q, r2_run_place_q);
+      end
+    end
+  end
+
+  // Keep the run that beats every other candidate
   always_comb begin
     for (int a = 0; a < TAGS; a++) begin
       run_win[a] = r2_cand_q[a];
       for (int b = 0; b < TAGS; b++) begin
-        if (b != a && r2_cand_q[b] && !run_better(
-                a,
-                b,
-                r2_policy_q,
-                r2_run_min_q,
-                r2_run_sum_q,
-                r2_run_len_q,
-                r2_run_span_q,
-                r2_run_place_q
-            )) begin
-          run_win[a] = 1'b0;
-        end
+        if (b != a && r2_cand_q[b] && !run_beats[a][b]) run_win[a] = 1'b0;
       end
     end
   end
