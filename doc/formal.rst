@@ -30,6 +30,10 @@ The ``.sby`` file names its sources relative to the repository root, so it must 
 there. A task passes only when sby reports PASS. A failed, timed-out (600 s) or undecided
 task fails the target.
 
+The tasks ``order_runs``, ``order_match`` and ``result_max_avg`` are in the ``.sby`` file
+but not yet in the Makefile's task list, so you run them by hand as above, or add them to
+``FORMAL_TASKS`` on the make command line.
+
 Request assumptions
 ===================
 
@@ -106,6 +110,11 @@ pick       ``result``                   the result is one of the stage 2 candida
                                         and MAX_MIN, or an expansion of ``a`` left and
                                         ``b`` right steps under LRU_EXPAND
                                         (``result_pick_ok``)
+order      ``run_beats``                the stage 3 comparison of every pair of
+                                        candidate runs equals ``run_above``
+                                        (``runs_compared``), and ``run_above`` is a
+                                        strict total order on runs of nonzero length
+                                        with distinct indices
 =========  ===========================  ===============================================
 
 Two more contracts are written and checked in simulation but not proved, because their
@@ -137,10 +146,17 @@ The proofs compose as follows for a request that is valid in cycle t.
    LRU_EXPAND, but it also takes two parts of the unproved expansion contract as given
    (every left mask is nonempty, and left step ``j`` comes at step ``j - 1`` or later), so
    it is not part of the chain.
+#. ``order_match`` proves, with the stage 2 registers cut as in step 5, that
+   ``run_beats`` equals ``run_above`` on every pair of candidate runs, and ``order_runs``
+   proves that ``run_above`` is a strict total order on any three runs of nonzero length
+   with distinct indices. ``result_max_avg`` then proves the pick contract under MAX_AVG,
+   with the stage 2 registers cut as in step 5 and ``run_beats`` assumed to be a strict
+   total order on the candidates. ``order_runs`` has no selector logic.
 #. ``pick_<k>`` proves that a result equal to gap or run ``k`` of a stage 2 contract for a
    list meets ``a_no_overlap``, ``a_evict_valid`` and ``a_way_free`` over the list. The
-   pick contract names some gap or run under MAX_MIN, and some gap under LRU_EXPAND when
-   a tag is free and a gap fits, so the eight tasks together cover those results. They
+   pick contract names some gap or run under MAX_MIN and MAX_AVG, and some gap under
+   LRU_EXPAND when a tag is free and a gap fits, so the eight tasks together cover those
+   results. They
    have no selector logic.
 #. ``glue_overlap`` proves that these list-level properties imply the request-level ones
    for any request the list matches, and ``glue_kept`` does the same for
@@ -150,9 +166,9 @@ The proofs compose as follows for a request that is valid in cycle t.
 the stage 1 registers cut as in step 4, and is joined to the request by ``glue_kept``.
 
 The chain therefore proves ``a_latency`` for every policy, ``a_no_overlap``,
-``a_evict_valid`` and ``a_way_free`` under MAX_MIN for any layout, the same three under
-LRU_EXPAND when the block goes into a hole without eviction, and ``a_lru_kept`` for any
-layout of equal-size residents. It has no cut on the request: any number of valid tags,
+``a_evict_valid`` and ``a_way_free`` under MAX_MIN and MAX_AVG for any layout, the same
+three under LRU_EXPAND when the block goes into a hole without eviction, and
+``a_lru_kept`` for any layout of equal-size residents. It has no cut on the request: any number of valid tags,
 free tags, holes anywhere, sizes 1 to SB_LINES and any way numbering.
 
 Every stage proof other than ``transfer`` and ``pipeline_lru`` checks logic without state,
@@ -179,6 +195,11 @@ Task                    Mode      Checks
 ``result_lru``          bmc, 1    pick contract under LRU_EXPAND, with two expansion facts
                                   taken as given
 ``result_max_min``      bmc, 1    pick contract under MAX_MIN
+``result_max_avg``      bmc, 1    pick contract under MAX_AVG, with the run order taken as
+                                  given
+``order_match``         bmc, 1    ``run_beats`` equals ``run_above`` on every pair of
+                                  candidates
+``order_runs``          bmc, 1    ``run_above`` is strict, total and transitive
 ``pick_<k>``            bmc, 1    gap or run ``k`` picked meets the list-level placement
                                   checks
 ``pipeline_lru``        prove, 5  ``a_lru_kept`` over the list
@@ -202,8 +223,10 @@ Problem                                        Engine                      Stopp
 expansion contract (``choice_lru_ok``) for     smtbmc bitwuzla, bmc 1      7 min
 ``a`` = 0 alone
 MAX_MIN run bound (``choice_max_min_ok``)      smtbmc bitwuzla, bmc 1      7 min
-pick contract under MAX_AVG                    smtbmc bitwuzla, bmc 1      600 s
-                                                                           (timeout)
+pick contract under MAX_AVG, run order not     smtbmc bitwuzla, bmc 1      600 s
+taken as given                                                             (timeout)
+``run_above`` transitive through run 0 of      smtbmc bitwuzla, bmc 1      600 s
+eight, all 42 triples in one problem                                       (timeout)
 list-to-request join of ``a_max_min_kept``     smtbmc bitwuzla, bmc 1      5 min
 stage 1 in one problem, sort network uncut     smtbmc bitwuzla, prove 3    5.5 min
 stage 1 in one problem, sort network uncut     smtbmc yices, prove 3       6 min
@@ -216,12 +239,11 @@ all eight gaps in one problem                  smtbmc yices, bmc 1         4 min
 
 These were run while the machine was loaded by other jobs, so the times are only a lower
 bound on what the problems need. The MAX_AVG pick problem holds the cross-multiplied
-scores of every pair of runs, which the solver must order to find a winner. Without these
-proofs, the expansion under LRU_EXPAND is proved only by ``overlap_lru`` (every tag valid,
-size 32), placement under MAX_AVG only by ``overlap_max_avg`` (every tag valid, size 32),
-and ``a_max_min_kept`` only by ``max_min`` (every tag valid, size 32). A placement into a
-hole under MAX_AVG needs a free tag, so it is covered only by the simulation checker. The
-whole-selector
+scores of every pair of runs, which the solver must order to find a winner. It closes once
+the order is split out as above, because ``order_runs`` needs only three runs and
+``result_max_avg`` then reasons about the order bits alone. Without the other proofs, the
+expansion under LRU_EXPAND is proved only by ``overlap_lru`` (every tag valid, size 32),
+and ``a_max_min_kept`` only by ``max_min`` (every tag valid, size 32). The whole-selector
 problems that were run earlier and did not finish within their limit are: the
 unrestricted layout (600 s), free way numbering with any equal size (600 s), MAX_MIN with
 any equal size (400 s) or with size 16 or 8 (240 s), and non-overlap with any equal size
@@ -234,8 +256,8 @@ Whole-selector tasks
 ``vsel_req_i`` from free inputs and carries each request alongside the pipeline for
 ``VSEL_LATENCY`` cycles. Its tasks prove cuts of the full problem, in which the ways are
 numbered in slot order (``SORTED``) and every tag is valid, with k-induction at depth 6.
-They still hold the only proofs of LRU_EXPAND placement by expansion, of MAX_AVG placement
-and of ``a_max_min_kept``. ``cover_hole`` uses the same harness without cuts.
+They still hold the only proofs of LRU_EXPAND placement by expansion and of
+``a_max_min_kept``. ``cover_hole`` uses the same harness without cuts.
 
 ===================  ===========  ===========================================================
 Task                 Policy       Layout

@@ -13,6 +13,9 @@ for part, tags in (("choice_fit", "stage comb list_cut"), ("choice_run", "stage 
 result_hole stage comb choice_cut
 result_lru stage comb choice_cut
 result_max_min stage comb choice_cut
+result_max_avg stage comb choice_cut
+order_match stage comb choice_cut
+order_runs glue comb
 pipeline_lru stage list_cut
 transfer stage
 glue_overlap glue comb
@@ -64,6 +67,9 @@ if "indexed" in tags:
 result_hole: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=0 -G PART=1
 result_lru: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=0
 result_max_min: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=2
+result_max_avg: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=1
+order_match: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G PART=2
+order_runs: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G STEP=2
 pipeline_lru: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=2 -G POLICY=0
 transfer: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=5
 glue_overlap: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G CHECK_KEPT=0

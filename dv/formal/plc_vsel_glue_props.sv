@@ -4,7 +4,8 @@ module plc_vsel_glue_props
   import plc_pkg::*;
   import plc_vsel_props_pkg::*;
 #(
-    // 0 joins the list to the request, 1 joins the stage 2 contract and the pick to the list
+    // 0 joins the list to the request, 1 joins the stage 2 contract and the pick to the list,
+    // 2 orders the candidate runs
     parameter int STEP          = 0,
     parameter bit CHECK_OVERLAP = 1'b1,
     parameter bit CHECK_KEPT    = 1'b1,
@@ -16,7 +17,10 @@ module plc_vsel_glue_props
     input vsel_req_t    req_i,
     input sorted_t      list_i,
     input choice_t      choice_i,
-    input vsel_result_t result_i
+    input vsel_result_t result_i,
+    // Three runs for step 2
+    input policy_e      policy_i,
+    input run_t   [2:0] runs_i
 );
 
   vsel_req_t    list_req;
@@ -56,6 +60,31 @@ module plc_vsel_glue_props
             req_i, result_i, count_t'(1)
         ));
       end
+    end
+  end else if (STEP == 2) begin : g_order
+    // Take any three runs of nonzero length with distinct indices
+    always_comb begin
+      assume (runs_i[0].index != runs_i[1].index && runs_i[1].index != runs_i[2].index &&
+              runs_i[0].index != runs_i[2].index);
+      assume (runs_i[0].len != '0 && runs_i[1].len != '0 && runs_i[2].len != '0);
+    end
+
+    // Check the order between them is strict, total and transitive
+    always_comb begin
+      a_runs_total :
+      assert (run_above(
+          policy_i, runs_i[0], runs_i[1]
+      ) != run_above(
+          policy_i, runs_i[1], runs_i[0]
+      ));
+      a_runs_transitive :
+      assert (!(run_above(
+          policy_i, runs_i[0], runs_i[1]
+      ) && run_above(
+          policy_i, runs_i[1], runs_i[2]
+      )) || run_above(
+          policy_i, runs_i[0], runs_i[2]
+      ));
     end
   end else begin : g_list
     logic fit_picked;

@@ -54,6 +54,16 @@ package plc_vsel_props_pkg;
     logic [TAGS-1:0][SLOT_W-1:0] left_first;
   } choice_t;
 
+  // One candidate run of stage 2, with its index for ties
+  typedef struct packed {
+    logic [RANK_W-1:0] min;
+    logic [SUM_W-1:0]  sum;
+    logic [NUM_W-1:0]  len;
+    logic [SLOT_W:0]   span;
+    logic [SLOT_W-1:0] place;
+    logic [WAY_W-1:0]  index;
+  } run_t;
+
   // Count slots upward from one slot to another, wrapping at the row end
   function automatic slot_t slot_dist(slot_t from, slot_t to);
     return slot_t'(to - from);
@@ -498,6 +508,52 @@ package plc_vsel_props_pkg;
         if (count_t'(choice.run_min[i]) >= kept) found = 1'b1;
       end
       ok = ok && found;
+    end
+    return ok;
+  endfunction
+
+  // Check run a scores above run b, in the order the selector uses between candidate runs
+  function automatic logic run_above(policy_e policy, run_t a, run_t b);
+    logic [SUM_W+NUM_W-1:0] score_a;
+    logic [SUM_W+NUM_W-1:0] score_b;
+
+    if (policy == POLICY_MAX_AVG) begin
+      score_a = a.sum * b.len;
+      score_b = b.sum * a.len;
+    end else begin
+      score_a = (SUM_W + NUM_W)'(a.min);
+      score_b = (SUM_W + NUM_W)'(b.min);
+    end
+    if (score_a != score_b) return score_a > score_b;
+    if (a.span != b.span) return a.span < b.span;
+    if (a.place != b.place) return a.place < b.place;
+    return a.index < b.index;
+  endfunction
+
+  // Take candidate run i of stage 2
+  function automatic run_t run_of(choice_t choice, int i);
+    run_t run;
+
+    run.min   = choice.run_min[i];
+    run.sum   = choice.run_sum[i];
+    run.len   = choice.run_len[i];
+    run.span  = choice.run_span[i];
+    run.place = choice.run_place[i];
+    run.index = WAY_W'(i);
+    return run;
+  endfunction
+
+  // Check a matrix of pairwise wins between candidate runs follows run_above
+  function automatic logic runs_compared(choice_t choice, logic [TAGS-1:0][TAGS-1:0] beats);
+    logic ok;
+
+    ok = 1'b1;
+    for (int a = 0; a < TAGS; a++) begin
+      for (int b = 0; b < TAGS; b++) begin
+        if (a != b && choice.cand[a] && choice.cand[b]) begin
+          ok = ok && beats[a][b] == run_above(choice.policy, run_of(choice, a), run_of(choice, b));
+        end
+      end
     end
     return ok;
   endfunction

@@ -9,7 +9,7 @@ module plc_vsel_stage_props
     // 3 stage 2 inputs, 4 result, 5 register transfer
     parameter int STAGE  = 1,
     // Contract part to check (0 for all). Stage 1: 1 head, 2 entries, 3 order.
-    // Stage 3: 1 gaps, 2 runs, 3 expansion, 4 MAX_MIN. Stage 4: 1 holes only.
+    // Stage 3: 1 gaps, 2 runs, 3 expansion, 4 MAX_MIN. Stage 4: 1 holes only, 2 run order.
     parameter int PART   = 0,
     // List entry, stage 2 gap, run or expansion to check (-1 for all)
     parameter int INDEX  = -1,
@@ -250,11 +250,35 @@ module plc_vsel_stage_props
       end
     end
 
-    // Check the result is a candidate the policy allows, or only a hole with PART 1
+    // Take the comparison between candidate runs as a strict total order, which order_runs
+    // and order_match prove. The solver does not find that order in the cross products of
+    // MAX_AVG by itself within the time limit.
+    if (POLICY == 1 && PART != 2) begin : g_order
+      always_comb begin
+        for (int a = 0; a < TAGS; a++) begin
+          for (int b = 0; b < TAGS; b++) begin
+            if (a != b && choice.cand[a] && choice.cand[b]) begin
+              assume (dut.u_place.run_beats[a][b] != dut.u_place.run_beats[b][a]);
+              for (int c = 0; c < TAGS; c++) begin
+                if (c != a && c != b && choice.cand[c] && dut.u_place.run_beats[a][b] &&
+                    dut.u_place.run_beats[b][c]) begin
+                  assume (dut.u_place.run_beats[a][c]);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Check the result is a candidate the policy allows, only a hole with PART 1, or with
+    // PART 2 only that the selector compares runs as run_above does
     assign hole = choice.count != '0 && choice.any_free && choice.fit != '0;
 
     always_comb begin
-      if (PART != 1 || hole) begin
+      if (PART == 2) begin
+        a_order_match : assert (runs_compared(choice, dut.u_place.run_beats));
+      end else if (PART != 1 || hole) begin
         a_result_pick : assert (result_pick_ok(choice, dut.u_place.result));
       end
     end
