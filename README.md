@@ -127,7 +127,7 @@ and a far latency of 150 cycles.
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -183.1 ps (missed), 5,488 failing endpoints, all in the response scheduler | `make synth` |
 | Worst paths, whole slice | None stated | `plc_front_end` `rbuf_free_q` (the response buffer free list) to the read `plc_resp_order` `head_q`, -183.1 ps, 138 logic levels, and to `plc_resp_sched` `rd_error_q`, -114.3 ps | `make synth` |
-| Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 59,826 cells, worst slack +1,344.8 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
+| Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 258,087 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
 ## Known issues
@@ -158,10 +158,11 @@ and a far latency of 150 cycles.
   which is now a binary tree. The free-list pick is the next to restructure or register.
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
-- Three properties are still proved only on the cut layouts of the whole-selector tasks:
-  non-overlap of a placement by expansion under LRU_EXPAND, non-overlap under MAX_AVG and
-  the MAX_MIN protection bound. Their stage contracts did not close within the time limit
-  and are checked without cuts only in simulation (Victim Selector Proofs, section
-  Remaining cuts).
+- Two properties are still proved only on the cut layouts of the whole-selector tasks:
+  non-overlap of a placement by expansion under LRU_EXPAND and the MAX_MIN protection
+  bound. Their stage contracts did not close within the time limit and are checked without
+  cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
+- The proof tasks `order_runs`, `order_match` and `result_max_avg`, which carry non-overlap
+  under MAX_AVG, are not yet in the task list of `make formal` and must be run by hand.
 - The `coverage` and `pnr` targets are not built, so the cover points of the test plan
   are not measured and no layout has been run.
