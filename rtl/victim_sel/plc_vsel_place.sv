@@ -96,6 +96,8 @@ module plc_vsel_place
   end
 
   // Balanced reductions
+  // Each function builds a tree through its data dependencies. Folding the values into one
+  // accumulator instead maps to a chain TAGS long, which misses timing at TAGS 16.
   typedef logic [TAGS-1:0][RANK_W-1:0] rank_row_t;
 
   function automatic logic [TAGS-1:0] below(input int n);
@@ -166,7 +168,8 @@ module plc_vsel_place
   logic [TAGS-1:0][TAGS-1:0] run_mask;
 
   // Member n of the run from resident i is resident i + n. The span after every member is
-  // compared at once, and the first span that covers the block closes the run.
+  // compared at once, and the first span that covers the block closes the run. Each run has
+  // its own block to stay under the unroll limit of the synthesis front end.
   for (genvar i = 0; i < TAGS; i++) begin : g_run
     logic [SLOT_W-1:0] end_prev;
     logic [TAGS-1:0][SPAN_W-1:0] span;
