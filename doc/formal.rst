@@ -156,8 +156,7 @@ The proofs compose as follows for a request that is valid in cycle t.
    list meets ``a_no_overlap``, ``a_evict_valid`` and ``a_way_free`` over the list. The
    pick contract names some gap or run under MAX_MIN and MAX_AVG, and some gap under
    LRU_EXPAND when a tag is free and a gap fits, so the eight tasks together cover those
-   results. They
-   have no selector logic.
+   results. They have no selector logic.
 #. ``glue_overlap`` proves that these list-level properties imply the request-level ones
    for any request the list matches, and ``glue_kept`` does the same for
    ``a_lru_kept``. Neither has selector logic.
@@ -168,8 +167,9 @@ the stage 1 registers cut as in step 4, and is joined to the request by ``glue_k
 The chain therefore proves ``a_latency`` for every policy, ``a_no_overlap``,
 ``a_evict_valid`` and ``a_way_free`` under MAX_MIN and MAX_AVG for any layout, the same
 three under LRU_EXPAND when the block goes into a hole without eviction, and
-``a_lru_kept`` for any layout of equal-size residents. It has no cut on the request: any number of valid tags,
-free tags, holes anywhere, sizes 1 to SB_LINES and any way numbering.
+``a_lru_kept`` for any layout of equal-size residents. It has no cut on the request: any
+number of valid tags, free tags, holes anywhere, sizes 1 to SB_LINES and any way
+numbering.
 
 Every stage proof other than ``transfer`` and ``pipeline_lru`` checks logic without state,
 because everything it reads is a free input or a cut. Such a problem is a one-step bounded
