@@ -128,7 +128,7 @@ and a far latency of 150 cycles.
 | Worst slack, whole slice | Not negative at 333 MHz | -183.1 ps (missed), 5,488 failing endpoints, all in the response scheduler | `make synth` |
 | Worst paths, whole slice | None stated | `plc_front_end` `rbuf_free_q` (the response buffer free list) to the read `plc_resp_order` `head_q`, -183.1 ps, 138 logic levels, and to `plc_resp_sched` `rd_error_q`, -114.3 ps | `make synth` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
-| Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 258,087 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
+| Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
 ## Known issues
 
