@@ -122,15 +122,15 @@ and a far latency of 150 cycles.
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.422 (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 44.6 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
-| Victim selector proofs | Every task passes | 42 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
+| Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal`, with `order_runs`, `order_match` and `result_max_avg` added to `FORMAL_TASKS` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,052,833 states (pipeline) | `make model` |
 | Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 933,260 cells, 276,130 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -183.1 ps (missed), 5,488 failing endpoints, all in the response scheduler | `make synth` |
 | Worst paths, whole slice | None stated | `plc_front_end` `rbuf_free_q` (the response buffer free list) to the read `plc_resp_order` `head_q`, -183.1 ps, 138 logic levels, and to `plc_resp_sched` `rd_error_q`, -114.3 ps | `make synth` |
-| Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 61,931 cells, worst slack +1,346.0 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
-| Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 271,471 cells, worst slack -319.3 ps (missed), 104 failing endpoints | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
+| Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
+| Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
 ## Known issues
 
@@ -155,17 +155,13 @@ and a far latency of 150 cycles.
   an accepted read and write it into the per-ID read order in the same cycle. The first
   synthesis gave -4,225.7 ps, from a priority loop in the read order's round-robin pick,
   which is now a binary tree. The free-list pick is the next to restructure or register.
-- At `TAGS` 16 the victim selector misses 333 MHz by 319.3 ps before placement. The
-  failing paths run from the first to the second stage of run scoring in `plc_vsel_place`
-  (the minimum rank of each candidate run and the LRU_EXPAND positions, 86 logic levels).
-  Splitting that stage changes the selector's latency and the stage contracts of the
-  proofs, and has not been done.
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
-- Three properties are still proved only on the cut layouts of the whole-selector tasks:
-  non-overlap of a placement by expansion under LRU_EXPAND, non-overlap under MAX_AVG and
-  the MAX_MIN protection bound. Their stage contracts did not close within the time limit
-  and are checked without cuts only in simulation (Victim Selector Proofs, section
-  Remaining cuts).
+- Two properties are still proved only on the cut layouts of the whole-selector tasks:
+  non-overlap of a placement by expansion under LRU_EXPAND and the MAX_MIN protection
+  bound. Their stage contracts did not close within the time limit and are checked without
+  cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
+- The proof tasks `order_runs`, `order_match` and `result_max_avg`, which carry non-overlap
+  under MAX_AVG, are not yet in the task list of `make formal` and must be run by hand.
 - The `coverage` and `pnr` targets are not built, so the cover points of the test plan
   are not measured and no layout has been run.
