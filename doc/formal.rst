@@ -30,10 +30,6 @@ The ``.sby`` file names its sources relative to the repository root, so it must 
 there. A task passes only when sby reports PASS. A failed, timed-out (600 s) or undecided
 task fails the target.
 
-The tasks ``order_runs``, ``order_match`` and ``result_max_avg`` are in the ``.sby`` file
-but not yet in the Makefile's task list, so you run them by hand as above, or add them to
-``FORMAL_TASKS`` on the make command line.
-
 Request assumptions
 ===================
 

@@ -122,7 +122,7 @@ and a far latency of 150 cycles.
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.422 (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 44.6 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
-| Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal`, with `order_runs`, `order_match` and `result_max_avg` added to `FORMAL_TASKS` |
+| Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,052,833 states (pipeline) | `make model` |
 | Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 933,260 cells, 276,130 µm² | `make synth` |
@@ -161,7 +161,5 @@ and a far latency of 150 cycles.
   non-overlap of a placement by expansion under LRU_EXPAND and the MAX_MIN protection
   bound. Their stage contracts did not close within the time limit and are checked without
   cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
-- The proof tasks `order_runs`, `order_match` and `result_max_avg`, which carry non-overlap
-  under MAX_AVG, are not yet in the task list of `make formal` and must be run by hand.
 - The `coverage` and `pnr` targets are not built, so the cover points of the test plan
   are not measured and no layout has been run.
