@@ -343,12 +343,14 @@ run.
      - Acceptance order, AR and AW alternation, write data and buffer reservation under
        random backpressure
    * - ``resp_sched``
-     - Per-ID R and B order, the R output bypass, illegal bursts and one beat per cycle
+     - Per-ID R and B order, the R output bypass, illegal bursts, one beat per cycle and
+       reads answered through the copy port
    * - ``predictor``
      - Reset walk, lookups and updates in order, one update per cycle alone and with
        lookups in between, replacement of the least recent way, reads of a row in its write
        cycle, lookups behind unwritten updates of their set (hit, eviction and new
-       footprint, back to back and with a full queue) and the two-cycle lookup latency
+       footprint, back to back and with a full queue), the two-cycle lookup latency, and
+       the update queue's reserved records filled out of order and written in order
    * - ``victim_sel``
      - The worked example of Efficient Memory Architecture Design for Emerging
        Technologies, Figure 2.2, then random placements and block misses against a model
@@ -358,10 +360,20 @@ run.
      - Random operations of every kind until a set number retire, with far reads, moves
        and CAM hits checked against a model, 3% injected far read errors with their
        repair records, repair steps and failed-line answers, and far read look-ups that
-       answer wait while an older live group of the super-block exists
+       answer wait while an older live group of the super-block exists. Every line-in-place
+       report is checked against the move or fill that caused it, and at ``op_ready`` the
+       reported lines must equal the lines the operation places. Deferred allocations are
+       not driven by this bench
    * - ``hold_queue``
      - Release order and stability under random ``op_ready`` and a full pool, SLVERR
-       releases of failed lines and full writes that end a failure
+       releases of failed lines and full writes that end a failure, and per-line release by
+       line reports against a model, including two MSHRs moving one line and a relocated
+       neighbor with the same line index
+   * - ``attach``
+     - Attach or pass of every held request against a model (fetched line, arrival, write
+       seen, the demanded read in its allocation cycle), copy data and SLVERR answers,
+       copies sharing the near fill read, far read buffer reads only in free cycles, and
+       pins, with the entry's data overwritten at unpin
    * - ``set_chain``
      - Age order of random allocations and completions per set
    * - ``near_sched``
@@ -374,7 +386,8 @@ run.
      - Far read buffer accounting and data, write data from the write-back buffer, the
        outstanding limit, and every read and write error reported once, including read
        and write errors in the same and in consecutive cycles. Forwarded copies from the
-       write-back buffer beside R beats and far write data
+       write-back buffer beside R beats and far write data. Pinned entries copied and freed
+       by the later of the near read and the unpin
    * - ``wb_engine``
      - Random victim groups of three tags in two sets, B in any order, far read look-ups
        against earlier snapshots of the live groups, far write order and data per line,
