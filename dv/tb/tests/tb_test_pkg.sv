@@ -13,6 +13,7 @@ package tb_test_pkg;
   `include "tb_tests_errors.svh"
   `include "tb_tests_corner.svh"
   `include "tb_tests_periph.svh"
+  `include "tb_tests_decide.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -176,6 +177,30 @@ package tb_test_pkg;
       end
       "batching": begin
         tb_batching_test t = new(name, env);
+        test = t;
+      end
+      "d1_update_slot": begin
+        tb_d1_update_slot_test t = new(name, env);
+        test = t;
+      end
+      "d4_stale_row": begin
+        tb_d4_stale_row_test t = new(name, env);
+        test = t;
+      end
+      "d5_policy_marker": begin
+        tb_d5_policy_marker_test t = new(name, env);
+        test = t;
+      end
+      "d3_full_write_failed": begin
+        tb_d3_full_write_failed_test t = new(name, env);
+        test = t;
+      end
+      "pipe_lookup_footprint", "pipe_lookup_resident": begin
+        tb_pipe_neighbor_test t = new(name, env);
+        test = t;
+      end
+      "placement_overlap": begin
+        tb_placement_overlap_test t = new(name, env);
         test = t;
       end
       default: test = null;
