@@ -693,9 +693,11 @@ class tb_placement_overlap_test extends tb_test;
   int next_tag[int];
   int recent[int][$];
   bit [15:0] hints[$];
-  bit marker_busy;
+  bit apb_busy;
   int misses;
   int markers;
+  int debug_reads;
+  int debug_empty;
 
   function new(string name, tb_env env);
     int value;
@@ -748,7 +750,67 @@ class tb_placement_overlap_test extends tb_test;
       end
     endcase
     markers++;
-    marker_busy = 1'b0;
+  endtask
+
+  // Tag-debug read of one way right behind a miss, against the model at the read's order
+  task debug_after(int count, int set);
+    bit [31:0] words[8];
+    bit [31:0] command;
+    bit [31:0] value;
+    int from;
+    int order;
+    int polls;
+    int data0;
+    int tag;
+    int start;
+    int key;
+    bit [127:0] state;
+    bit found;
+
+    env.wait_accepted(count);
+    command = (32'(rng.range(0, TAGS - 1)) << 12) | 32'(set);
+    from = env.sb.entries.size();
+    env.reg_write(12'h060, command);
+    polls = 0;
+    do begin
+      env.reg_read(12'h064, value);
+      polls++;
+    end while (!value[0] && polls < 100);
+    check(value[0] == 1'b1, $sformatf("DBG_STATUS not done after DBG_CTRL %h", command));
+    for (int i = 0; i < 8; i++) env.reg_read(12'(12'h068 + 4 * i), words[i]);
+
+    // Find the read in the acceptance order and bring the model up to it
+    order = -1;
+    for (int i = from; i < env.sb.entries.size() && order < 0; i++)
+    if (env.sb.entries[i].kind == ENTRY_DEBUG && env.sb.entries[i].value == command) order = i;
+    check(order >= 0, $sformatf("DBG_CTRL %h not found in the acceptance order", command));
+    if (order < 0 || !words[0][0]) begin
+      debug_empty++;
+      return;
+    end
+    env.sb.feed_to(order);
+    found = 1'b0;
+    for (int i = 0; !found && plc_ref_dump(set, i, data0, tag, start, key, state) != 0; i++)
+    found = tag == int'(words[1]);
+    check(found && data0 == int'(words[0]) && start == int'(words[2]) && key == int'(words[3]) &&
+              state == {words[7], words[6], words[5], words[4]}, $sformatf(
+          "debug read at order %0d of set %0d way %0d\n    slice data0 %h tag %h start %0d key %h state %h\n    model data0 %h tag %h start %0d key %h state %h (found %0d)",
+          order,
+          set,
+          command[15:12],
+          words[0],
+          words[1],
+          words[2],
+          words[3],
+          {words[7], words[6], words[5], words[4]},
+          data0,
+          tag,
+          start,
+          key,
+          state,
+          found
+          ));
+    debug_reads++;
   endtask
 
   // Random latencies of both memories
@@ -799,16 +861,24 @@ class tb_placement_overlap_test extends tb_test;
           env.master.write_queue.size();
       request(tag, set, miss_line, int'(rng.range(0, 15)));
       misses++;
-      if (!marker_busy && rng.chance(15)) begin
-        marker_busy = 1'b1;
+      if (!apb_busy && rng.chance(25)) begin
+        apb_busy = 1'b1;
         fork
-          marker_after(count + 1);
+          automatic int after = count + 1;
+          automatic int target = set;
+          begin
+            if (rng.chance(40)) marker_after(after);
+            else debug_after(after, target);
+            apb_busy = 1'b0;
+          end
         join_none
       end
       follow = int'(rng.range(0, 6));
       for (int f = 0; f < follow; f++) begin
         kind = int'(rng.range(0, 9));
         if (kind < 4) request(tag, set, int'(rng.range(0, 15)) % SB_LINES, int'(rng.range(0, 15)));
+        else if (kind == 4) request(fresh_tag(set), set, int'(rng.range(0, SB_LINES - 1)),
+                                    int'(rng.range(0, 15)));
         else if (kind < 7 && recent[set].size() > 1)
           request(resident_tag(set), set, int'(rng.range(0, SB_LINES - 1)), int'(rng.range(0, 15)));
         else begin
@@ -824,10 +894,11 @@ class tb_placement_overlap_test extends tb_test;
       if (rng.chance(2)) shuffle_latency();
       if (rng.chance(30)) env.wait_cycles(int'(rng.range(1, 40)));
     end
-    while (marker_busy) @(posedge env.slice_vif.clk);
-    phase($sformatf("%0d requests, %0d bursts, %0d markers behind misses", issued, misses, markers
-          ));
+    while (apb_busy) @(posedge env.slice_vif.clk);
+    phase($sformatf("%0d requests, %0d bursts, %0d markers and %0d debug reads behind misses",
+                    issued, misses, markers, debug_reads + debug_empty));
     check(markers != 0, "no marker was written behind a miss");
+    check(debug_reads != 0, "no debug read behind a miss found a resident");
   endtask
 
 endclass
