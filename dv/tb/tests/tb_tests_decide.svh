@@ -685,6 +685,47 @@ class tb_pipe_neighbor_test extends tb_corner_test;
 
 endclass
 
+// Scoreboard that keeps the model's layout of a set at each tag-debug read
+class tb_debug_scoreboard extends tb_scoreboard;
+
+  tb_dump_entry snapshots[int][$];
+
+  function new(virtual tb_axi_if up, virtual tb_apb_if apb, virtual tb_slice_if slice,
+               tb_mem_model near_mem, tb_mem_model far_mem);
+    super.new(up, apb, slice, near_mem, far_mem);
+  endfunction
+
+  virtual function void reset();
+    super.reset();
+    snapshots.delete();
+  endfunction
+
+  // The model runs ahead of slow debug reads, so take the layout when the read is fed
+  virtual function void feed_entry(tb_entry entry);
+    tb_dump_entry item;
+    int data0;
+    int tag;
+    int start;
+    int key;
+    bit [127:0] state;
+    if (entry.kind == ENTRY_DEBUG) begin
+      snapshots[entry.order] = {};
+      for (int i = 0; plc_ref_dump(int'(entry.value[10:0]), i, data0, tag, start, key, state) != 0;
+           i++) begin
+        item = new();
+        item.data0 = data0;
+        item.tag = tag;
+        item.start = start;
+        item.key = key;
+        item.state = state;
+        snapshots[entry.order].push_back(item);
+      end
+    end
+    super.feed_entry(entry);
+  endfunction
+
+endclass
+
 // Random streams that crowd requests, hints and markers around super-block misses
 class tb_placement_overlap_test extends tb_test;
 
@@ -699,9 +740,13 @@ class tb_placement_overlap_test extends tb_test;
   int debug_reads;
   int debug_empty;
 
+  tb_debug_scoreboard dsb;
+
   function new(string name, tb_env env);
     int value;
     super.new(name, env);
+    dsb = new(env.up_vif, env.apb_vif, env.slice_vif, env.near_mem, env.far_mem);
+    env.sb = dsb;
     if ($value$plusargs("ops=%d", value)) ops = value;
   endfunction
 
@@ -757,29 +802,28 @@ class tb_placement_overlap_test extends tb_test;
     bit [31:0] words[8];
     bit [31:0] command;
     bit [31:0] value;
+    bit [127:0] state;
+    tb_dump_entry model;
     int from;
     int order;
     int polls;
-    int data0;
-    int tag;
-    int start;
-    int key;
-    bit [127:0] state;
-    bit found;
 
     env.wait_accepted(count);
     command = (32'(rng.range(0, TAGS - 1)) << 12) | 32'(set);
     from = env.sb.entries.size();
     env.reg_write(12'h060, command);
+
+    // Wait for the read, which can sit behind a miss that waits for an MSHR
     polls = 0;
     do begin
       env.reg_read(12'h064, value);
       polls++;
-    end while (!value[0] && polls < 100);
+    end while (!value[0] && polls < 3000);
     check(value[0] == 1'b1, $sformatf("DBG_STATUS not done after DBG_CTRL %h", command));
     for (int i = 0; i < 8; i++) env.reg_read(12'(12'h068 + 4 * i), words[i]);
+    state = {words[7], words[6], words[5], words[4]};
 
-    // Find the read in the acceptance order and bring the model up to it
+    // Find the read in the acceptance order and the model's layout there
     order = -1;
     for (int i = from; i < env.sb.entries.size() && order < 0; i++)
     if (env.sb.entries[i].kind == ENTRY_DEBUG && env.sb.entries[i].value == command) order = i;
@@ -789,12 +833,11 @@ class tb_placement_overlap_test extends tb_test;
       return;
     end
     env.sb.feed_to(order);
-    found = 1'b0;
-    for (int i = 0; !found && plc_ref_dump(set, i, data0, tag, start, key, state) != 0; i++)
-    found = tag == int'(words[1]);
-    check(found && data0 == int'(words[0]) && start == int'(words[2]) && key == int'(words[3]) &&
-              state == {words[7], words[6], words[5], words[4]}, $sformatf(
-          "debug read at order %0d of set %0d way %0d\n    slice data0 %h tag %h start %0d key %h state %h\n    model data0 %h tag %h start %0d key %h state %h (found %0d)",
+    model = null;
+    foreach (dsb.snapshots[order][i]) if (dsb.snapshots[order][i].tag == int'(words[1])) model = dsb.snapshots[order][i];
+    check(model != null && model.data0 == int'(words[0]) && model.start == int'(words[2]) &&
+              model.key == int'(words[3]) && model.state == state, $sformatf(
+          "debug read at order %0d of set %0d way %0d\n    slice data0 %h tag %h start %0d key %h state %h\n    model %s",
           order,
           set,
           command[15:12],
@@ -802,13 +845,10 @@ class tb_placement_overlap_test extends tb_test;
           words[1],
           words[2],
           words[3],
-          {words[7], words[6], words[5], words[4]},
-          data0,
-          tag,
-          start,
-          key,
           state,
-          found
+          model == null ? "holds no such tag" : env.dump_text(
+              model
+          )
           ));
     debug_reads++;
   endtask
@@ -902,3 +942,4 @@ class tb_placement_overlap_test extends tb_test;
   endtask
 
 endclass
+
