@@ -209,8 +209,9 @@ that changes the architecture is reviewed the same way and adds rows here.
        allocation, which the placement fills, and the queue must stop at an unfilled
        slot. In the current one-step decision the pipeline stalls until the decision has
        pushed its updates, so no younger update can pass them.
-     - ``early_evict`` and ``marker_traffic`` pass against the model. The case itself
-       needs the two-step decision.
+     - ``early_evict``, ``marker_traffic``, ``d1_update_slot`` and ``placement_overlap``
+       pass against the model on the one-step decision. ``d1_update_slot`` accepts the read
+       of D 0 to 12 requests behind B, and its first instance one cycle behind it.
    * - D2
      - A partial write PW, a read R1 and a full write FW attach to pending line X in that
        order. If FW discarded the far data, PW would merge into the old slot contents and
@@ -238,8 +239,9 @@ that changes the architecture is reviewed the same way and adds rows here.
        waits for a table write. Early updates queuing behind a placement's slot need the
        two-step decision.
      - The ``predictor`` unit test checks lookups behind unwritten updates.
-       ``miss_stream_fp`` measures the stream and fails, listed, because the two-step
-       decision is not built.
+       ``d4_stale_row`` passes with the crossing read accepted right before and right
+       after the next miss. ``miss_stream_fp`` measures the stream and fails, listed,
+       because the two-step decision is not built.
    * - D5
      - Under MAX_MIN a 64-line miss in set s is allocated, and a marker selecting
        LRU_EXPAND passes stage 3 a cycle later. The placement then reads LRU_EXPAND and
@@ -249,6 +251,8 @@ that changes the architecture is reviewed the same way and adds rows here.
        one-step decision a marker cannot pass a decision, because the pipeline stalls
        until the layout is written.
      - ``marker_traffic`` passes with a policy marker right behind misses.
+       ``d5_policy_marker`` passes with POLICY, THRESH and DEFAULT_FP_LO markers 0 to 8
+       requests behind misses, and with a POLICY marker one cycle behind one.
    * - M1
      - A full write to an absent line with a one-line footprint issues no far read, so
        its MSHR never waited for the older victim groups of its super-block. Two

@@ -321,6 +321,79 @@ interrupt.
        against a fresh model
      - Passes
 
+Decision order tests
+--------------------
+
+These tests crowd requests, markers and tag-debug reads behind super-block misses, where
+a decision split into allocation and placement could let a younger entry pass an older
+one. They pass on the current one-step decision and must keep passing once the decision
+is split. Each run is compared with the model like every other run, and the checks below
+are made in addition. Unless noted, they run on the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``d1_update_slot``
+     - Design Review row D1 with T1 = 3. V in set s has lines 0 and 1 used, and D in set t,
+       allocated under the same key, has lines 0 and 2 used. A miss B evicts V, and a read
+       of line 5 of D crosses T1 0 to 12 requests behind B, or right before B in a last
+       instance. B must evict V alone, the read of D must take its planned order, and a
+       later miss under the key must fetch lines 0, 2 and 5 (lines 0 and 1 in the last
+       instance), in the slice and in the model. Also runs on 64 sets with 16 tags.
+     - Passes
+   * - ``d4_stale_row``
+     - Design Review row D4. Two chains of ten misses under one hint, with the reset
+       thresholds and a 20-line default footprint. Each miss reads 15 more lines, at least
+       two of them outside its footprint, so the last read crosses T1 with a new vector.
+       In the first chain that read is accepted right before the next miss, and in the
+       second right after it. Each miss must hold the vector of the last crossing before
+       its lookup plus its block-miss lines, and a miss after drain the last vector. Also
+       runs on 128 sets with 32-line super-blocks.
+     - Passes
+   * - ``d5_policy_marker``
+     - Design Review row D5. Under MAX_MIN a 64-line miss goes into a set of eight 16-line
+       residents, and POLICY is written to LRU_EXPAND 0 to 8 requests behind it, and once
+       with the APB write started together with the miss. The miss must evict the
+       resident at slot 0, and a probe miss after the marker must evict the four residents
+       at slots 48 to 96. THRESH is written from T1 = 1 back to its reset value right
+       behind misses under their own keys, which must reach level 1 and leave line 0 for a
+       later miss under the key. DEFAULT_FP_LO is written right behind misses, which must
+       fetch the old default while a probe after the marker fetches the new one.
+     - Passes
+   * - ``d3_full_write_failed``
+     - Design Review row D3 with a far latency of 400 cycles, in four rounds whose far read
+       of one line fails: the demanded line of a read miss with two reads attached, a
+       fetched line with three reads attached, the same with a full write of another line,
+       and a full write pushed while reads stream, so that AR and AW alternate around it.
+       Reads accepted before the full write get SLVERR, and the write and later reads are
+       OKAY with its data. Far memory must hold the write after the repair, and a read
+       after the repair must return it.
+     - Passes
+   * - ``pipe_lookup_footprint``
+     - ``pipe_lookup_same_cycle`` with the younger request on another footprint line of
+       the missing super-block, and in every third pair on a line of a resident that a
+       block miss is growing. At least 8 of 12 pairs must be accepted in consecutive
+       cycles, and the set is compared with the model after each pair. Also runs on 64
+       sets.
+     - Passes
+   * - ``pipe_lookup_resident``
+     - The same with the younger request on another resident of the set, which the miss
+       evicts in every third pair. Also runs on 64 sets with 16 tags.
+     - Passes
+   * - ``placement_overlap``
+     - 2,500 requests in bursts. Each burst is a super-block miss and up to six requests
+       to its lines 0 to 15, to other residents of its set, to another super-block of the
+       set and to other sets, with four hints shared by six sets, low thresholds and near
+       and far latencies that change during the run. A quarter of the bursts also writes a
+       marker or reads a tag entry of the miss's set right behind the miss, and every debug
+       read must equal the model's entry at its place in the acceptance order. Runs on the
+       eight geometries of ``random``, two seeds each.
+     - Passes
+
 Unit tests
 ==========
 
