@@ -140,7 +140,7 @@ class tb_d1_update_slot_test extends tb_decide_test;
     end
 
     // One instance per gap, and a last one with the crossing read ahead of B
-    instances = gaps + 1;
+    instances  = gaps + 1;
     filler_set = 3 * 16;
     for (int j = 0; j < instances; j++) hints.push_back(reserve_hint());
     placed = (16 * TAGS) % int'(ROW_SLOTS);
@@ -178,15 +178,14 @@ class tb_d1_update_slot_test extends tb_decide_test;
         phase($sformatf("instance %0d: B, %0d other requests, crossing read of D", j, j));
         void'(env.read(addr_b, 5, spare_hint()));
         for (int g = 0; g < j; g++)
-          void'(env.read(env.addr_of(330, filler_set, 0), 6 + g % 4, 16'h0));
+        void'(env.read(env.addr_of(330, filler_set, 0), 6 + g % 4, 16'h0));
         void'(env.read(addr_d, 4, 16'h0));
       end
       env.wait_idle();
       order_b = order_of(addr_b, from);
       order_d = order_of(addr_d, from);
       $display("[%0d] B at order %0d, read of D at %0d, %0d cycles apart", env.cycle, order_b,
-               order_d, order_b >= 0 && order_d >= 0 ? accept_gap(
-               order_b, order_d) : -1);
+               order_d, order_b >= 0 && order_d >= 0 ? accept_gap(order_b, order_d) : -1);
       if (reversed)
         check(order_b == order_d + 1, $sformatf(
               "instance %0d: B at %0d is not right behind the read of D at %0d", j, order_b, order_d
@@ -199,14 +198,14 @@ class tb_d1_update_slot_test extends tb_decide_test;
 
     // A later miss under each key shows which update the table kept
     phase("misses under each key after drain");
-    for (int j = 0; j < instances; j++)
-      void'(env.read(env.addr_of(350, 32 + j, 0), 7, hints[j]));
+    for (int j = 0; j < instances; j++) void'(env.read(env.addr_of(350, 32 + j, 0), 7, hints[j]));
     env.drain();
     for (int j = 0; j < instances; j++) begin
       reversed = j == gaps;
       expected = reversed ? lines(0, 1) : 64'h25;
-      check_lines($sformatf("instance %0d miss under K (%s)", j, pick(reversed, "V's vector",
-                            "D's vector")), 32 + j, 350, expected);
+      check_lines($sformatf(
+                  "instance %0d miss under K (%s)", j, pick(reversed, "V's vector", "D's vector")),
+                  32 + j, 350, expected);
       check_level($sformatf("instance %0d D after the crossing", j), 16 + j, 310, 1);
       compare_set(j);
     end
@@ -249,12 +248,19 @@ class tb_d4_stale_row_test extends tb_decide_test;
       table_vector = used[i];
     end
 
-    phase($sformatf("%s: %0d misses, crossing read %s the next miss", label, chain, pick(
-          late, "after", "before")));
+    phase($sformatf(
+          "%s: %0d misses, crossing read %s the next miss",
+          label,
+          chain,
+          pick(
+              late, "after", "before"
+          )
+          ));
     from = env.sb.entries.size();
     for (int i = 0; i < chain; i++) begin
       if (!late || i == 0) void'(env.read(env.addr_of(400, base + i, 0), 1, hint));
-      for (int r = 0; r < 14; r++) void'(env.read(env.addr_of(400, base + i, reads[i][r]), 2, 16'h0));
+      for (int r = 0; r < 14; r++)
+      void'(env.read(env.addr_of(400, base + i, reads[i][r]), 2, 16'h0));
       if (late && i + 1 < chain) void'(env.read(env.addr_of(400, base + i + 1, 0), 1, hint));
       void'(env.read(env.addr_of(400, base + i, reads[i][14]), 3, 16'h0));
     end
@@ -262,12 +268,11 @@ class tb_d4_stale_row_test extends tb_decide_test;
 
     // Orders and spacing of each crossing read and the next lookup
     for (int i = 0; i + 1 < chain; i++) begin
-      crossing = order_of(env.addr_of(400, base + i, reads[i][14]), from);
+      crossing  = order_of(env.addr_of(400, base + i, reads[i][14]), from);
       next_miss = order_of(env.addr_of(400, base + i + 1, 0), from);
       $display("[%0d] miss %0d: crossing read at order %0d, next miss at %0d, %0d cycles apart",
-               env.cycle, i, crossing, next_miss, crossing >= 0 && next_miss >= 0 ?
-               accept_gap(
-                   crossing, next_miss) : 0);
+               env.cycle, i, crossing, next_miss, crossing >= 0 && next_miss >= 0 ? accept_gap(
+               crossing, next_miss) : 0);
       check(next_miss == (late ? crossing - 1 : crossing + 1), $sformatf(
             "%s miss %0d: crossing read at %0d, next miss at %0d", label, i, crossing, next_miss));
     end
@@ -370,8 +375,12 @@ class tb_d5_policy_marker_test extends tb_decide_test;
     marker = marker_order(int'(offset), from);
     $display("[%0d] %s: miss at order %0d, marker at %0d", env.cycle, label, miss_order, marker);
     check(marker == miss_order + 1 + gap, $sformatf(
-          "%s: miss at %0d, marker at %0d, expected %0d", label, miss_order, marker,
-          miss_order + 1 + gap));
+          "%s: miss at %0d, marker at %0d, expected %0d",
+          label,
+          miss_order,
+          marker,
+          miss_order + 1 + gap
+          ));
   endtask
 
   task body();
@@ -403,8 +412,7 @@ class tb_d5_policy_marker_test extends tb_decide_test;
       env.set_policy(2);
       race(label, g == gaps ? 0 : g, env.addr_of(120, before_sets[g], 0), env.addr_of(
            120, after_sets[g], 0), 12'h008, 32'h0, g == gaps, miss_order, probe_order);
-      check_victims({label, " miss under MAX_MIN"}, miss_order, before_sets[g], 128, '{101},
-                    '{0});
+      check_victims({label, " miss under MAX_MIN"}, miss_order, before_sets[g], 128, '{101}, '{0});
       check_victims({label, " probe under LRU_EXPAND"}, probe_order, after_sets[g], 48,
                     '{104, 105, 106, 107}, '{48, 64, 80, 96});
     end
@@ -437,8 +445,7 @@ class tb_d5_policy_marker_test extends tb_decide_test;
     end
     env.drain();
     for (int g = 0; g < 4; g++)
-      check_lines($sformatf("threshold, gap %0d later miss under the key", g), 48 + g, 141,
-                  64'h1);
+      check_lines($sformatf("threshold, gap %0d later miss under the key", g), 48 + g, 141, 64'h1);
 
     // DEFAULT_FP_LO right behind misses under empty history
     for (int g = 0; g < 4; g++) begin
@@ -511,10 +518,10 @@ class tb_d3_full_write_failed_test extends tb_corner_test;
     env.set_default_fp(lines(0, 15));
     tag = 271;
     for (int k = 0; k < 4; k++) begin
-      set = 120 + k;
-      line = k == 0 ? 0 : 6;
-      addr = env.addr_of(tag, set, line);
-      full = rng.line();
+      set   = 120 + k;
+      line  = k == 0 ? 0 : 6;
+      addr  = env.addr_of(tag, set, line);
+      full  = rng.line();
       other = rng.line();
       reads.delete();
       later.delete();
@@ -569,21 +576,22 @@ class tb_d3_full_write_failed_test extends tb_corner_test;
             "%s: %0d far read errors given, expected %0d", label, env.far_mem.read_errors, k + 1));
       check(ksb.repairs == k + 1, $sformatf(
             "%s: %0d repair steps traced, expected %0d", label, ksb.repairs, k + 1));
-      check(env.far_mem.mem.exists(line_addr(tag, set, line)) &&
-                env.far_mem.mem[line_addr(tag, set, line)] == full, $sformatf(
+      check(env.far_mem.mem.exists(line_addr(tag, set, line)) && env.far_mem.mem[line_addr(
+            tag, set, line)] == full, $sformatf(
             "%s: far memory does not hold the full write after the repair", label));
       if (k == 2)
-        check(env.far_mem.mem.exists(line_addr(tag, set, 9)) &&
-                  env.far_mem.mem[line_addr(tag, set, 9)] == other, $sformatf(
+        check(env.far_mem.mem.exists(line_addr(tag, set, 9)) && env.far_mem.mem[line_addr(
+              tag, set, 9)] == other, $sformatf(
               "%s: far memory does not hold line 9 after the repair", label));
 
       // A read after the repair misses and returns the full write's data from far memory
       order = env.sb.entries.size();
       send_read(tag, set, line, 8);
       env.wait_idle();
-      check(env.sb.entries[order].expected_resp == int'(RESP_OKAY) &&
-                env.sb.entries[order].expected_data == full, $sformatf(
-            "%s: read after the repair does not return the full write", label));
+      check(
+          env.sb.entries[order].expected_resp == int'(RESP_OKAY) &&
+                env.sb.entries[order].expected_data == full,
+          $sformatf("%s: read after the repair does not return the full write", label));
     end
     env.far_mem.read_latency = 150;
 
@@ -643,17 +651,23 @@ class tb_pipe_neighbor_test extends tb_corner_test;
         env.wait_idle();
       end
       younger = env.addr_of(target_tag, set, line);
-      first = env.sb.entries.size();
+      first   = env.sb.entries.size();
       case (k % 3)
         0: begin
-          phase($sformatf("read miss and a write of %s in set %0d", resident ?
-                          "another resident" : "a footprint line", set));
+          phase($sformatf(
+                "read miss and a write of %s in set %0d",
+                resident ? "another resident" : "a footprint line",
+                set
+                ));
           void'(env.read(env.addr_of(291, set, 1), 1, env.fresh_hint()));
           void'(env.write(younger, 2, env.fresh_hint(), rng.line(), strb));
         end
         1: begin
-          phase($sformatf("write miss and a read of %s in set %0d", resident ?
-                          "another resident" : "a footprint line", set));
+          phase($sformatf(
+                "write miss and a read of %s in set %0d",
+                resident ? "another resident" : "a footprint line",
+                set
+                ));
           void'(env.write(env.addr_of(291, set, 1), 2, env.fresh_hint(), rng.line(), strb));
           void'(env.read(younger, 1, env.fresh_hint()));
         end
@@ -710,8 +724,11 @@ class tb_debug_scoreboard extends tb_scoreboard;
     bit [127:0] state;
     if (entry.kind == ENTRY_DEBUG) begin
       snapshots[entry.order] = {};
-      for (int i = 0; plc_ref_dump(int'(entry.value[10:0]), i, data0, tag, start, key, state) != 0;
-           i++) begin
+      for (
+          int i = 0;
+          plc_ref_dump(int'(entry.value[10:0]), i, data0, tag, start, key, state) != 0;
+          i++
+      ) begin
         item = new();
         item.data0 = data0;
         item.tag = tag;
@@ -751,11 +768,11 @@ class tb_placement_overlap_test extends tb_test;
   endfunction
 
   function int pick_set();
-    return sets[rng.range(0, sets.size() - 1)];
+    return sets[rng.range(0, sets.size()-1)];
   endfunction
 
   function bit [15:0] pick_hint();
-    return hints[rng.range(0, hints.size() - 1)];
+    return hints[rng.range(0, hints.size()-1)];
   endfunction
 
   // Request to one line, read or write with full or partial strobes
@@ -778,14 +795,16 @@ class tb_placement_overlap_test extends tb_test;
   endfunction
 
   function int resident_tag(int set);
-    return 1 + 2 * recent[set][rng.range(0, recent[set].size() - 1)];
+    return 1 + 2 * recent[set][rng.range(0, recent[set].size()-1)];
   endfunction
 
   // Marker write right behind the miss at an order
   task marker_after(int count);
     bit [63:0] footprint;
     env.wait_accepted(count);
-    case (rng.range(0, 3))
+    case (rng.range(
+        0, 3
+    ))
       0: env.set_policy(int'(rng.range(0, 2)));
       1: env.set_thresh(int'(rng.range(0, 6)), int'(rng.range(0, 12)), int'(rng.range(0, 24)));
       default: begin
@@ -826,7 +845,7 @@ class tb_placement_overlap_test extends tb_test;
     // Find the read in the acceptance order and the model's layout there
     order = -1;
     for (int i = from; i < env.sb.entries.size() && order < 0; i++)
-    if (env.sb.entries[i].kind == ENTRY_DEBUG && env.sb.entries[i].value == command) order = i;
+      if (env.sb.entries[i].kind == ENTRY_DEBUG && env.sb.entries[i].value == command) order = i;
     check(order >= 0, $sformatf("DBG_CTRL %h not found in the acceptance order", command));
     if (order < 0 || !words[0][0]) begin
       debug_empty++;
@@ -834,22 +853,25 @@ class tb_placement_overlap_test extends tb_test;
     end
     env.sb.feed_to(order);
     model = null;
-    foreach (dsb.snapshots[order][i]) if (dsb.snapshots[order][i].tag == int'(words[1])) model = dsb.snapshots[order][i];
-    check(model != null && model.data0 == int'(words[0]) && model.start == int'(words[2]) &&
-              model.key == int'(words[3]) && model.state == state, $sformatf(
-          "debug read at order %0d of set %0d way %0d\n    slice data0 %h tag %h start %0d key %h state %h\n    model %s",
-          order,
-          set,
-          command[15:12],
-          words[0],
-          words[1],
-          words[2],
-          words[3],
-          state,
-          model == null ? "holds no such tag" : env.dump_text(
-              model
-          )
-          ));
+    foreach (dsb.snapshots[order][i])
+      if (dsb.snapshots[order][i].tag == int'(words[1])) model = dsb.snapshots[order][i];
+    check(
+        model != null && model.data0 == int'(words[0]) && model.start == int'(words[2]) &&
+              model.key == int'(words[3]) && model.state == state,
+        $sformatf(
+        "debug read at order %0d of set %0d way %0d\n    slice data0 %h tag %h start %0d key %h state %h\n    model %s",
+        order,
+        set,
+        command[15:12],
+        words[0],
+        words[1],
+        words[2],
+        words[3],
+        state,
+        model == null ? "holds no such tag" : env.dump_text(
+            model
+        )
+        ));
     debug_reads++;
   endtask
 
@@ -881,7 +903,7 @@ class tb_placement_overlap_test extends tb_test;
     base = int'(rng.range(0, SETS - 6));
     for (int i = 0; i < 6; i++) begin
       sets.push_back(base + i);
-      next_tag[base + i] = 0;
+      next_tag[base+i] = 0;
     end
     for (int h = 0; h < 4; h++) hints.push_back(16'(rng.next32()));
     shuffle_latency();
@@ -891,14 +913,13 @@ class tb_placement_overlap_test extends tb_test;
     issued = 0;
     while (issued < ops) begin
       while (env.master.read_queue.size() + env.master.write_queue.size() >= 8)
-        @(posedge env.slice_vif.clk);
+      @(posedge env.slice_vif.clk);
 
       // Super-block miss, then the burst behind it
       set = pick_set();
       tag = fresh_tag(set);
       miss_line = int'(rng.range(0, SB_LINES - 1));
-      count = env.sb.entries.size() + env.master.read_queue.size() +
-          env.master.write_queue.size();
+      count = env.sb.entries.size() + env.master.read_queue.size() + env.master.write_queue.size();
       request(tag, set, miss_line, int'(rng.range(0, 15)));
       misses++;
       if (!apb_busy && rng.chance(25)) begin
@@ -917,8 +938,8 @@ class tb_placement_overlap_test extends tb_test;
       for (int f = 0; f < follow; f++) begin
         kind = int'(rng.range(0, 9));
         if (kind < 4) request(tag, set, int'(rng.range(0, 15)) % SB_LINES, int'(rng.range(0, 15)));
-        else if (kind == 4) request(fresh_tag(set), set, int'(rng.range(0, SB_LINES - 1)),
-                                    int'(rng.range(0, 15)));
+        else if (kind == 4)
+          request(fresh_tag(set), set, int'(rng.range(0, SB_LINES - 1)), int'(rng.range(0, 15)));
         else if (kind < 7 && recent[set].size() > 1)
           request(resident_tag(set), set, int'(rng.range(0, SB_LINES - 1)), int'(rng.range(0, 15)));
         else begin
@@ -929,14 +950,25 @@ class tb_placement_overlap_test extends tb_test;
       end
       issued += 1 + follow;
       if (issued % 500 < 1 + follow)
-        $display("[%0d] %s: %0d requests, %0d misses, %0d markers", env.cycle, name, issued,
-                 misses, markers);
+        $display(
+            "[%0d] %s: %0d requests, %0d misses, %0d markers",
+            env.cycle,
+            name,
+            issued,
+            misses,
+            markers
+        );
       if (rng.chance(2)) shuffle_latency();
       if (rng.chance(30)) env.wait_cycles(int'(rng.range(1, 40)));
     end
     while (apb_busy) @(posedge env.slice_vif.clk);
-    phase($sformatf("%0d requests, %0d bursts, %0d markers and %0d debug reads behind misses",
-                    issued, misses, markers, debug_reads + debug_empty));
+    phase($sformatf(
+          "%0d requests, %0d bursts, %0d markers and %0d debug reads behind misses",
+          issued,
+          misses,
+          markers,
+          debug_reads + debug_empty
+          ));
     check(markers != 0, "no marker was written behind a miss");
     check(debug_reads != 0, "no debug read behind a miss found a resident");
   endtask
