@@ -278,6 +278,7 @@ class tb_d4_stale_row_test extends tb_decide_test;
     end
 
     // Footprints fetched, plus the lines that block misses added
+    phase($sformatf("%s: footprints of %0d misses against the model", label, chain));
     for (int i = 0; i < chain; i++) begin
       present = footprint[i] | used[i];
       check_lines($sformatf("%s miss %0d", label, i), base + i, 400, present);
@@ -417,6 +418,7 @@ class tb_d5_policy_marker_test extends tb_decide_test;
                     '{104, 105, 106, 107}, '{48, 64, 80, 96});
     end
     env.drain();
+    phase("residents and tag dumps of the policy sets");
     foreach (before_sets[g]) begin
       check_residents($sformatf("gap %0d set before the marker", g), before_sets[g],
                       '{102, 103, 104, 105, 106, 107, 108, 120});
@@ -571,6 +573,7 @@ class tb_d3_full_write_failed_test extends tb_corner_test;
       env.drain();
 
       // The repair writes the full write back, and reads before it were answered SLVERR
+      phase($sformatf("%s: answers, repair and far memory", label));
       check_answers(label, reads, full_order, later, full);
       check(env.far_mem.read_errors == longint'(k) + 1, $sformatf(
             "%s: %0d far read errors given, expected %0d", label, env.far_mem.read_errors, k + 1));
