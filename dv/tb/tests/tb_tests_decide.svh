@@ -759,6 +759,9 @@ class tb_placement_overlap_test extends tb_test;
   int markers;
   int debug_reads;
   int debug_empty;
+  int right_behind;
+  int ahead;
+  int farthest;
 
   tb_debug_scoreboard dsb;
 
@@ -779,12 +782,45 @@ class tb_placement_overlap_test extends tb_test;
   endfunction
 
   // Request to one line, read or write with full or partial strobes
-  function void request(int tag, int set, int line, int id);
+  function tb_axi_txn request(int tag, int set, int line, int id);
     bit [47:0] addr;
     addr = env.addr_of(tag, set, line);
     if (rng.chance(35))
-      void'(env.write(addr, id, pick_hint(), rng.line(), rng.chance(50) ? '1 : rng.strobes()));
-    else void'(env.read(addr, id, pick_hint()));
+      return env.write(addr, id, pick_hint(), rng.line(), rng.chance(50) ? '1 : rng.strobes());
+    return env.read(addr, id, pick_hint());
+  endfunction
+
+  // Order of a pushed request, once it is accepted
+  task wait_for_order(tb_axi_txn txn, int from, output int order);
+    tb_entry_kind_e kind;
+    kind  = txn.write ? ENTRY_WRITE : ENTRY_READ;
+    order = -1;
+    while (order < 0) begin
+      for (int i = from; i < env.sb.entries.size() && order < 0; i++)
+      if (env.sb.entries[i].kind == kind && env.sb.entries[i].addr == txn.addr) order = i;
+      if (order < 0) @(posedge env.slice_vif.clk);
+    end
+  endtask
+
+  // Place of the first marker or debug read after a miss was pushed, relative to the miss
+  function void note_distance(tb_axi_txn miss, int from);
+    int miss_order;
+    int apb_order;
+    tb_entry_kind_e kind;
+    kind = miss.write ? ENTRY_WRITE : ENTRY_READ;
+    miss_order = -1;
+    apb_order = -1;
+    for (int i = from; i < env.sb.entries.size(); i++) begin
+      if (miss_order < 0 && env.sb.entries[i].kind == kind && env.sb.entries[i].addr == miss.addr)
+        miss_order = i;
+      if (apb_order < 0 &&
+          (env.sb.entries[i].kind == ENTRY_MARKER || env.sb.entries[i].kind == ENTRY_DEBUG))
+        apb_order = i;
+    end
+    if (miss_order < 0 || apb_order < 0) return;
+    if (apb_order < miss_order) ahead++;
+    else if (apb_order == miss_order + 1) right_behind++;
+    else if (apb_order - miss_order > farthest) farthest = apb_order - miss_order;
   endfunction
 
   // Tag that the set has not seen for the longest time, so the request misses
@@ -897,10 +933,12 @@ class tb_placement_overlap_test extends tb_test;
     int set;
     int tag;
     int miss_line;
-    int count;
     int follow;
     int kind;
     int issued;
+    int from;
+    bit carry;
+    tb_axi_txn miss;
 
     // Few sets and hints shared across them, low thresholds so early updates are frequent
     base = int'(rng.range(0, SETS - 6));
@@ -922,33 +960,62 @@ class tb_placement_overlap_test extends tb_test;
       set = pick_set();
       tag = fresh_tag(set);
       miss_line = int'(rng.range(0, SB_LINES - 1));
-      count = env.sb.entries.size() + env.master.read_queue.size() + env.master.write_queue.size();
-      request(tag, set, miss_line, int'(rng.range(0, 15)));
+      carry = !apb_busy && rng.chance(25);
+      while (carry && env.master.busy()) @(posedge env.slice_vif.clk);
+      from = env.sb.entries.size();
+      miss = request(tag, set, miss_line, int'(rng.range(0, 15)));
       misses++;
-      if (!apb_busy && rng.chance(25)) begin
+
+      // Start the APB write once the miss is accepted, and hold the burst back for it in half
+      // the bursts
+      if (carry) begin
         apb_busy = 1'b1;
         fork
-          automatic int after = count + 1;
           automatic int target = set;
+          automatic int since = from;
+          automatic tb_axi_txn missed = miss;
           begin
-            if (rng.chance(40)) marker_after(after);
-            else debug_after(after, target);
+            int miss_order;
+            wait_for_order(missed, since, miss_order);
+            if (rng.chance(40)) marker_after(miss_order + 1);
+            else debug_after(miss_order + 1, target);
+            note_distance(missed, since);
             apb_busy = 1'b0;
           end
         join_none
+        if (rng.chance(50))
+          while (apb_busy && env.sb.entries.size() <= from + 1) @(posedge env.slice_vif.clk);
       end
       follow = int'(rng.range(0, 6));
       for (int f = 0; f < follow; f++) begin
         kind = int'(rng.range(0, 9));
-        if (kind < 4) request(tag, set, int'(rng.range(0, 15)) % SB_LINES, int'(rng.range(0, 15)));
+        if (kind < 4)
+          void'(request(tag, set, int'(rng.range(0, 15)) % SB_LINES, int'(rng.range(0, 15))));
         else if (kind == 4)
-          request(fresh_tag(set), set, int'(rng.range(0, SB_LINES - 1)), int'(rng.range(0, 15)));
+          void'(request(
+              fresh_tag(set), set, int'(rng.range(0, SB_LINES - 1)), int'(rng.range(0, 15))
+          ));
         else if (kind < 7 && recent[set].size() > 1)
-          request(resident_tag(set), set, int'(rng.range(0, SB_LINES - 1)), int'(rng.range(0, 15)));
+          void'(request(
+              resident_tag(set), set, int'(rng.range(0, SB_LINES - 1)), int'(rng.range(0, 15))
+          ));
         else begin
           set = pick_set();
-          request(recent[set].size() != 0 && rng.chance(60) ? resident_tag(set) : fresh_tag(set),
-                  set, int'(rng.range(0, SB_LINES - 1)), int'(rng.range(0, 15)));
+          void'(request(
+              recent[set].size() != 0 && rng.chance(
+                  60
+              ) ? resident_tag(
+                  set
+              ) : fresh_tag(
+                  set
+              ),
+              set,
+              int'(rng.range(
+                  0, SB_LINES - 1
+              )),
+              int'(rng.range(
+                  0, 15))
+          ));
         end
       end
       issued += 1 + follow;
@@ -972,7 +1039,11 @@ class tb_placement_overlap_test extends tb_test;
           markers,
           debug_reads + debug_empty
           ));
+    $display(
+        "[%0d] %0d markers and debug reads right behind their miss, %0d ahead of it, others at most %0d behind",
+        env.cycle, right_behind, ahead, farthest);
     check(markers != 0, "no marker was written behind a miss");
+    check(right_behind != 0, "no marker or debug read was accepted right behind its miss");
     check(debug_reads != 0, "no debug read behind a miss found a resident");
   endtask
 
