@@ -388,10 +388,12 @@ are made in addition. Unless noted, they run on the default build.
      - 2,500 requests in bursts. Each burst is a super-block miss and up to six requests
        to its lines 0 to 15, to other residents of its set, to another super-block of the
        set and to other sets, with four hints shared by six sets, low thresholds and near
-       and far latencies that change during the run. A quarter of the bursts also writes a
-       marker or reads a tag entry of the miss's set right behind the miss, and every debug
-       read must equal the model's entry at its place in the acceptance order. Runs on the
-       eight geometries of ``random``, two seeds each.
+       and far latencies that change during the run. A quarter of the bursts also starts
+       a marker or a tag-debug read of the miss's set once the miss is accepted, and half of
+       these hold the rest of the burst back until it is in. Every debug read must equal
+       the model's entry at its place in the acceptance order, and at least one marker or
+       debug read must be accepted right behind its miss (84 to 94 per run on the default
+       build, seeds 1 to 3). Runs on the eight geometries of ``random``, two seeds each.
      - Passes
 
 Unit tests
