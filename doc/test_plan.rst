@@ -392,8 +392,8 @@ are made in addition. Unless noted, they run on the default build.
        a marker or a tag-debug read of the miss's set once the miss is accepted, and half of
        these hold the rest of the burst back until it is in. Every debug read must equal
        the model's entry at its place in the acceptance order, and at least one marker or
-       debug read must be accepted right behind its miss (84 to 94 per run on the default
-       build, seeds 1 to 3). Runs on the eight geometries of ``random``, two seeds each.
+       debug read must be accepted right behind its miss (79 to 98 of about 100 per run in
+       the regression). Runs on the eight geometries of ``random``, two seeds each.
      - Passes
 
 Unit tests
