@@ -228,7 +228,7 @@ that changes the architecture is reviewed the same way and adds rows here.
        repair. Only requests decided before it get SLVERR. A partial write to the failed
        line decided before the repair and before any full write gets SLVERR on B and
        changes no data, and the repair does not write that line back.
-     - ``s6_full_write_failed_fill`` and ``err_far_read`` pass.
+     - ``s6_full_write_failed_fill``, ``err_far_read`` and ``d3_full_write_failed`` pass.
    * - D4
      - Under one requester hint, the footprint read of M1 crosses a threshold at c+15,
        and M2, which read its history row at c+14, must read it again. With the two-step
