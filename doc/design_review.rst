@@ -5,8 +5,7 @@ Design Review
 The plan of the slice was reviewed before design work by reviewers who had only the
 requirements and the plan, and the revised plan was reviewed a second time in the same
 way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows D1
-to D5 come from the review of the two-step super-block miss decision, which is planned but
-not built yet. Rows M1 to M4 are faults in the implementation that the Murphi models and
+to D5 come from the review of the two-step super-block miss decision. Rows M1 to M4 are faults in the implementation that the Murphi models and
 the tests found after both reviews. Each row gives the failing case, its severity, the fix
 in the design or the reason for none, and the test or run that covers it with its outcome.
 Tests are named by their testbench names, and the Murphi models run with ``make model``. A
@@ -101,21 +100,19 @@ that changes the architecture is reviewed the same way and adds rows here.
        write, the write-back buffer needs about 172 entries. The planned 32 entries carry
        0.17 lines per cycle.
      - Far read target missed on dirty streams
-     - The write-back buffer has 192 entries. The dirty-victim stream is now limited by
-       the 32-entry write-data buffer, which fills with full writes held on a fill.
-     - ``miss_stream`` passes on its checked figure. The dirty-victim phase reaches 0.126
-       busy, listed as a known issue.
+     - The write-back buffer has 192 entries.
+     - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.427
+       busy, listed as a known issue, limited by the tag pipeline (S4).
    * - R8
      - Reads served through the near port after their fill live about 240 cycles. At one
        super-block miss per 17.8 cycles that needs about 207 response buffer entries
        against the planned 128.
      - Far read target missed
-     - The response buffer has 256 entries. Every read, including the reads of pending
-       lines, is answered through its reserved entry after the fill. The stream is now
-       limited by the 32-entry hold queue, because a held read waits about 180 cycles for
-       the whole fill and is not answered from the far read buffer.
-     - ``miss_stream`` passes on its checked figure. The footprint phase reaches 0.177
-       busy, listed as a known issue.
+     - The response buffer has 256 entries. A read attached to a pending line is answered
+       by a copy from the far read buffer into its reserved entry when its line arrives,
+       and other held requests are released as soon as their own line is placed.
+     - ``miss_stream`` passes on its checked figure. ``miss_stream_fp`` reaches 0.486
+       busy, listed as a known issue, limited by the tag pipeline (S4).
    * - R9
      - The hit latency split had no slack and counted the registered read of the
        response buffer as free, which gives 49 to 50 cycles against 48.
@@ -177,10 +174,12 @@ that changes the architecture is reviewed the same way and adds rows here.
        miss. With the 8-cycle decision stall that is 24 cycles per 16 far reads, or 67%
        busy against the 90% target, which leaves only 1.8 stall cycles per miss.
      - Far read target missed
-     - Still open. The pipeline stalls as a whole for about 7 to 8 cycles on every
-       super-block miss. The pure miss stream meets the target, but the stall remains a
-       limit for streams that also read their footprints. Listed as a known issue.
-     - ``miss_stream`` passes at 0.942 busy on the pure miss stream.
+     - Partly handled. A super-block miss is allocated at stage 3 in its own cycle, and a
+       placement unit finishes its layout while requests to its footprint lines attach
+       and requests to other sets pass. The footprint stream still takes about 33
+       pipeline cycles per super-block, so it stays far below the target. Listed as a
+       known issue.
+     - ``miss_stream`` passes at 0.989 busy on the pure miss stream.
    * - S5
      - Sixteen read misses hold every MSHR and every far read fails. A 17th miss waits in
        the pipeline for an MSHR, and the repair steps queue behind it. Keeping the MSHRs
@@ -205,13 +204,13 @@ that changes the architecture is reviewed the same way and adds rows here.
        and B's placement then queues V's eviction update of K. The table ends with V's
        vector, and the model with D's.
      - Footprints, layouts and tag dumps diverge from the model
-     - The two-step decision must reserve an ordered slot in the update queue at
-       allocation, which the placement fills, and the queue must stop at an unfilled
-       slot. In the current one-step decision the pipeline stalls until the decision has
-       pushed its updates, so no younger update can pass them.
+     - The allocation reserves a record in the update queue, which the placement fills
+       with its eviction updates. The queue writes in order and stops at an unfilled
+       record, so an early update decided after the allocation queues behind it.
      - ``early_evict``, ``marker_traffic``, ``d1_update_slot`` and ``placement_overlap``
-       pass against the model on the one-step decision. ``d1_update_slot`` accepts the read
-       of D 0 to 12 requests behind B, and its first instance one cycle behind it.
+       pass against the model. ``d1_update_slot`` accepts the read of D 0 to 12 requests
+       behind B, and its first instance one cycle behind it. The ``predictor`` unit test
+       fills reserved records out of order.
    * - D2
      - A partial write PW, a read R1 and a full write FW attach to pending line X in that
        order. If FW discarded the far data, PW would merge into the old slot contents and
@@ -236,20 +235,20 @@ that changes the architecture is reviewed the same way and adds rows here.
      - Far read target missed
      - Lookups bypass the queued and in-flight updates of their history set, including
        their effect on the in-set replacement, so a lookup never re-reads a row and never
-       waits for a table write. Early updates queuing behind a placement's slot need the
-       two-step decision.
+       waits for a table write. Early updates queue behind a placement's record without
+       stalling stage 3. A lookup made while a placement's record is still unfilled waits
+       for it, because the record's keys are not known yet.
      - The ``predictor`` unit test checks lookups behind unwritten updates.
        ``d4_stale_row`` passes with the crossing read accepted right before and right
        after the next miss. ``miss_stream_fp`` measures the stream and fails, listed,
-       because the two-step decision is not built.
+       at 0.486 busy.
    * - D5
      - Under MAX_MIN a 64-line miss in set s is allocated, and a marker selecting
        LRU_EXPAND passes stage 3 a cycle later. The placement then reads LRU_EXPAND and
        evicts other residents than the model.
      - Victim and tag dump mismatch
-     - The two-step decision must capture the policy at allocation. In the current
-       one-step decision a marker cannot pass a decision, because the pipeline stalls
-       until the layout is written.
+     - The placement asks the victim selector in the allocation cycle with that cycle's
+       policy and keeps that cycle's thresholds.
      - ``marker_traffic`` passes with a policy marker right behind misses.
        ``d5_policy_marker`` passes with POLICY, THRESH and DEFAULT_FP_LO markers 0 to 8
        requests behind misses, and with a POLICY marker one cycle behind one.
@@ -295,9 +294,8 @@ Known issues
 
 The following cases stay open in the current design:
 
-* The whole pipeline stalls for every structural decision, which limits streams that also
-  read their footprints (S4). The two-step decision of rows D1, D4 and D5 is not built.
-* Held reads are not answered from the far read buffer, and the 32-entry hold queue and
-  write-data buffer limit the far read channel on the streams of R7 and R8.
+* The footprint streams reach 0.486 and 0.427 far read busy against 0.90 (S4). Block
+  misses, maintenance and repair steps still stall the whole pipeline, and a super-block
+  miss waits while the previous placement is in flight.
 * When another decision evicts a super-block before its repair step, that eviction writes
   back a failed line that a partial write made dirty (R6).
