@@ -142,11 +142,11 @@ Performance tests
    * - ``miss_stream_fp``
      - The streams of ``miss_stream``
      - Far read channel busy at least 0.90 on the footprint stream
-     - Fails, listed, because the two-step super-block miss decision is not built
+     - Fails, listed, because the tag pipeline takes about 33 cycles per super-block
    * - ``miss_stream_dirty``
      - The streams of ``miss_stream``
      - Far read channel busy at least 0.90 on the dirty-victim stream
-     - Fails, listed, because the two-step super-block miss decision is not built
+     - Fails, listed, because the tag pipeline takes about 33 cycles per super-block
    * - ``batching``
      - One stream of fills, hits and write-backs over four sets, run from reset with
        ``NEAR_BATCH`` at its reset value of 8, then after another reset at 1

@@ -48,8 +48,12 @@ is written in SystemVerilog for ASAP7 at 333 MHz.
   set in acceptance order.
 - Far reads forwarded from the write-back buffer, and far writes of one line kept in
   decision order.
+- Super-block misses allocated in their own pipeline cycle, with far reads started at
+  once and the layout finished by a placement unit while requests to the new footprint
+  lines attach to it.
 - Reads that wait on a line being fetched are answered from the far read buffer as soon
-  as that line arrives, without waiting for the rest of the fill.
+  as that line arrives, without waiting for the rest of the fill, and other held
+  requests are released as soon as their own line is placed.
 - Far read errors answered SLVERR on the failed line and repaired by an ordered step that
   evicts the super-block.
 - Per-row batching on the near port with a programmable run limit.
@@ -118,8 +122,8 @@ and a far latency of 150 cycles.
 | Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
 | Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.1, maximum 47 on 64 sets | `make test` (`hit_stream`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
-| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.445 (missed) | `make test` (`miss_stream_fp`) |
-| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.422 (missed) | `make test` (`miss_stream_dirty`) |
+| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.486 (missed) | `make test` (`miss_stream_fp`) |
+| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.427 (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 44.6 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
@@ -134,11 +138,24 @@ and a far latency of 150 cycles.
 
 ## Known issues
 
-- The far read channel reaches only 0.445 when every footprint line is read after its
-  miss, and 0.422 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
-  listed). The tag pipeline still stalls as a whole for about 7 cycles on every
-  super-block miss (Design Review, row S4), and the two-step decision that removes the
-  stall (rows D1, D4 and D5) is not built.
+- The far read channel reaches only 0.486 when every footprint line is read after its
+  miss, and 0.427 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
+  listed). The stream takes about 33 pipeline cycles for the 16 requests of each
+  super-block (Design Review, row S4).
+- Block misses, maintenance steps and repair steps still stall the whole pipeline until
+  their layout is written, and a super-block miss waits while the previous placement is
+  in flight, because there is one placement entry. At most 16 requests (half the hold
+  queue) attach to one placement, and a request to the demanded line itself never
+  attaches, so it waits for the layout.
+- The miss engine's unit testbench does not drive deferred allocations (an MSHR taken at
+  stage 3 and placed later). They are exercised only by the top-level tests.
+- `plc_attach` synthesized alone (`syn/synth.sh` with `DESIGN_NAME=plc_attach`) has
+  101,143 cells and a worst slack of +65.3 ps, on the path from its rotating pointer
+  through the 160-entry pick to the far read buffer read enable. Inside the slice that
+  enable also drives the buffer address, so the pick may need a register.
+- `tb_env`'s set dump gives up after 100 status polls. A tag-debug read behind a miss that
+  waits for an MSHR can take about 2,000 cycles, so a dump under full MSHR load can
+  report a timeout that is not a design fault. `placement_overlap` polls up to 3,000 times.
 - Per-row batching lowers the row switches only from 47.2 to 44.6 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
