@@ -664,7 +664,7 @@ Budgets
        super-block, so the decision stall must stay below 1.8 cycles per miss. By the
        cycle table under Super-block miss placement, the two-step decision still stalls
        such a stream for 4 to 5 cycles per miss, mostly while the first attached read
-       waits in stage 4 for the start slot. The miss_stream_fp test measures MEASURED_FP
+       waits in stage 4 for the start slot. The miss_stream_fp test measures 0.486
        busy.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
