@@ -142,6 +142,7 @@ module plc_tag_pipe
   logic s2_free;
   logic s2_fire;
   logic s2_wait;
+  logic s2_attach;
   logic s3_fin;
   logic s3_free;
   logic s4_free;
@@ -180,13 +181,17 @@ module plc_tag_pipe
 
   // Count the requests of each bank between their read and their write
   logic s2_reads;
+  logic s2_writes;
   logic [BANKS-1:0][1:0] bank_inflight;
 
   assign s2_reads = s2_req_q.kind != REQ_MARKER && s2_req_q.kind != REQ_ILLEGAL;
+  // An attached request never writes its bank, so it holds no buffer slot. It only leaves
+  // the count in a cycle it moves on as attached, and a read is taken only in such a cycle.
+  assign s2_writes = s2_reads && !s2_attach;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign bank_inflight[b] =
-        2'(s2_valid_q && s2_reads && s2_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
+        2'(s2_valid_q && s2_writes && s2_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
         2'(s3_valid_q && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
         2'(place_busy && place_set_idx[BANK_W-1:0] == BANK_W'(b));
     assign bank_rd_en[b] = s1_fire && s1_read && pipe_req_i.set[BANK_W-1:0] == BANK_W'(b);
@@ -265,7 +270,6 @@ module plc_tag_pipe
   end
 
   // Attach footprint lines to a placement in flight
-  logic s2_attach;
   logic s3_attach_early;
   pred_update_t s3_attach_update;
   logic [SLOT_W-1:0] s3_attach_offset;
