@@ -162,6 +162,8 @@ module plc_tag_pipe
   logic [SET_W-1:0] place_set_idx;
   logic [WAY_W-1:0] place_owner;
   logic [SLOT_W-1:0] place_start;
+  logic start_known;
+  logic [SLOT_W-1:0] start_slot;
   tag_set_t place_layout;
   tag_set_t place_set;
 
@@ -345,7 +347,7 @@ module plc_tag_pipe
     s3_slot = s3_set_q.way[s3_way_q].start +
         SLOT_W'(count_of(present_of(s3_set_q.way[s3_way_q].state) & below_line));
     // An attached request takes its slot once the placement knows its start
-    if (s3_attach_q) s3_slot = place_ready ? s3_attach_offset + place_start : s3_attach_offset;
+    if (s3_attach_q) s3_slot = start_known ? s3_attach_offset + start_slot : s3_attach_offset;
     s3_near.write = s3_req_q.kind == REQ_WRITE;
     s3_near.set = s3_req_q.set;
     s3_near.slot = s3_slot;
@@ -448,6 +450,8 @@ module plc_tag_pipe
       .owner_o       (place_owner),
       .mshr_o        (place_mshr_o),
       .place_o       (place_start),
+      .start_known_o (start_known),
+      .start_slot_o  (start_slot),
       .group_needed_o(place_group_needed),
       .group_o       (place_group),
       .hold_o        (place_hold),
@@ -646,14 +650,14 @@ module plc_tag_pipe
     if (!rst_ni) begin
       s4_rel_q <= 1'b0;
     end else if (s4_free && s3_fin && (s3_hit_q || s3_attach_q)) begin
-      s4_rel_q <= s3_attach_q && !place_ready;
-    end else if (s4_rel_q && place_ready) begin
+      s4_rel_q <= s3_attach_q && !start_known;
+    end else if (s4_rel_q && start_known) begin
       s4_rel_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s4_rel_q && place_ready) s4_req_q.req.slot <= s4_req_q.req.slot + place_start;
+    if (s4_rel_q && start_known) s4_req_q.req.slot <= s4_req_q.req.slot + start_slot;
     if (s4_free && s3_fin && (s3_hit_q || s3_attach_q)) begin
       s4_hold_q       <= cam_result_i.hit;
       s4_req_q.req    <= s3_near;

@@ -34,6 +34,8 @@ module plc_tag_place
     output logic          [ WAY_W-1:0]      owner_o,
     output logic          [MSHR_W-1:0]      mshr_o,
     output logic          [SLOT_W-1:0]      place_o,
+    output logic                            start_known_o,
+    output logic          [SLOT_W-1:0]      start_slot_o,
     output logic                            group_needed_o,
     output victim_group_t                   group_o,
     output hold_req_t                       hold_o,
@@ -315,6 +317,9 @@ module plc_tag_place
   assign owner_o        = owner_q;
   assign mshr_o         = mshr_q;
   assign place_o        = place_q;
+  // Give the start slot in the cycle the selector answers, ahead of the layout
+  assign start_known_o  = layout_en || state_q == DONE;
+  assign start_slot_o   = layout_en ? vsel_result_i.place : place_q;
   assign group_needed_o = group_needed_q;
   assign group_o        = group_q;
   assign hold_o         = hold_q;
