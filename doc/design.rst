@@ -564,7 +564,11 @@ It is then placed in the bank's two-entry write buffer, which forwards it to lat
 A read of a bank is refused while the buffer could not take its own write and those of
 the requests of that bank already between their read and their write (stages 2 and 3
 and the placement in flight).
-Such a refusal costs one cycle and is rare on spread traffic.
+Such a refusal costs one cycle and is rare on spread traffic. A request that attaches to
+a placement writes no tag, so it is not counted once stage 2 finds it attaching. It
+leaves the count only in the cycle it moves to stage 3, and that is the only cycle in
+which stage 1 can read behind it, so the footprint reads after a miss are read one per
+cycle.
 
 Footprint predictor
 ===================
@@ -661,11 +665,13 @@ Budgets
      - 160 reads over 150 cycles allow 1.07 lines per cycle. At 16-line footprints, 90%
        busy needs one super-block miss every 17.8 cycles, with about 11 MSHRs busy. A
        stream that also reads its footprint lines spends 16 pipeline cycles per
-       super-block, so the decision stall must stay below 1.8 cycles per miss. By the
-       cycle table under Super-block miss placement, the two-step decision still stalls
-       such a stream for 4 to 5 cycles per miss, mostly while the first attached read
-       waits in stage 4 for the start slot. The miss_stream_fp test measures MEASURED_FP
-       busy.
+       super-block, so the decision stall must stay below 1.8 cycles per miss. The
+       miss_stream_fp test measures 0.801 busy, which is 20 pipeline cycles per
+       super-block. Two cycles are lost while the miss waits in stage 3 for its
+       predictor lookup and the next footprint read waits in stage 2. Two more are lost
+       while the first attached read waits in stage 4 for the start slot, which arrives
+       ``VSEL_LATENCY`` cycles after the allocation. An early lookup alone gains nothing,
+       because the next miss then waits for the one placement entry.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer

@@ -118,8 +118,8 @@ and a far latency of 150 cycles.
 | Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
 | Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.1, maximum 47 on 64 sets | `make test` (`hit_stream`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
-| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.445 (missed) | `make test` (`miss_stream_fp`) |
-| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.422 (missed) | `make test` (`miss_stream_dirty`) |
+| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
+| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 44.6 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
@@ -134,11 +134,13 @@ and a far latency of 150 cycles.
 
 ## Known issues
 
-- The far read channel reaches only 0.445 when every footprint line is read after its
-  miss, and 0.422 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
-  listed). The tag pipeline still stalls as a whole for about 7 cycles on every
-  super-block miss (Design Review, row S4), and the two-step decision that removes the
-  stall (rows D1, D4 and D5) is not built.
+- The far read channel reaches only 0.801 when every footprint line is read after its
+  miss, and 0.426 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
+  listed). The footprint stream takes 20 pipeline cycles per super-block where 17.8 are
+  allowed. The miss waits 2 cycles in stage 3 for its predictor lookup, and the first
+  attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims it takes
+  about 39 cycles, because the placement waits about 17 cycles per miss to hand its
+  victim group, and the next miss waits for the one placement entry.
 - Per-row batching lowers the row switches only from 47.2 to 44.6 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
