@@ -101,7 +101,7 @@ that changes the architecture is reviewed the same way and adds rows here.
        0.17 lines per cycle.
      - Far read target missed on dirty streams
      - The write-back buffer has 192 entries.
-     - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.427
+     - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.426
        busy, listed as a known issue, limited by the tag pipeline (S4).
    * - R8
      - Reads served through the near port after their fill live about 240 cycles. At one
@@ -111,7 +111,7 @@ that changes the architecture is reviewed the same way and adds rows here.
      - The response buffer has 256 entries. A read attached to a pending line is answered
        by a copy from the far read buffer into its reserved entry when its line arrives,
        and other held requests are released as soon as their own line is placed.
-     - ``miss_stream`` passes on its checked figure. ``miss_stream_fp`` reaches 0.486
+     - ``miss_stream`` passes on its checked figure. ``miss_stream_fp`` reaches 0.801
        busy, listed as a known issue, limited by the tag pipeline (S4).
    * - R9
      - The hit latency split had no slack and counted the registered read of the
@@ -176,8 +176,9 @@ that changes the architecture is reviewed the same way and adds rows here.
      - Far read target missed
      - Partly handled. A super-block miss is allocated at stage 3 in its own cycle, and a
        placement unit finishes its layout while requests to its footprint lines attach
-       and requests to other sets pass. The footprint stream still takes about 33
-       pipeline cycles per super-block, so it stays far below the target. Listed as a
+       and requests to other sets pass. The footprint stream still takes 20
+       pipeline cycles per super-block where 17.8 are allowed, and the dirty-victim
+       stream about 39. Listed as a
        known issue.
      - ``miss_stream`` passes at 0.989 busy on the pure miss stream.
    * - S5
@@ -241,7 +242,7 @@ that changes the architecture is reviewed the same way and adds rows here.
      - The ``predictor`` unit test checks lookups behind unwritten updates.
        ``d4_stale_row`` passes with the crossing read accepted right before and right
        after the next miss. ``miss_stream_fp`` measures the stream and fails, listed,
-       at 0.486 busy.
+       at 0.801 busy.
    * - D5
      - Under MAX_MIN a 64-line miss in set s is allocated, and a marker selecting
        LRU_EXPAND passes stage 3 a cycle later. The placement then reads LRU_EXPAND and
@@ -294,7 +295,7 @@ Known issues
 
 The following cases stay open in the current design:
 
-* The footprint streams reach 0.486 and 0.427 far read busy against 0.90 (S4). Block
+* The footprint streams reach 0.801 and 0.426 far read busy against 0.90 (S4). Block
   misses, maintenance and repair steps still stall the whole pipeline, and a super-block
   miss waits while the previous placement is in flight.
 * When another decision evicts a super-block before its repair step, that eviction writes

@@ -142,6 +142,7 @@ module plc_tag_pipe
   logic s2_free;
   logic s2_fire;
   logic s2_wait;
+  logic s2_attach;
   logic s3_fin;
   logic s3_free;
   logic s4_free;
@@ -161,6 +162,8 @@ module plc_tag_pipe
   logic [SET_W-1:0] place_set_idx;
   logic [WAY_W-1:0] place_owner;
   logic [SLOT_W-1:0] place_start;
+  logic start_known;
+  logic [SLOT_W-1:0] start_slot;
   tag_set_t place_layout;
   tag_set_t place_set;
 
@@ -180,13 +183,17 @@ module plc_tag_pipe
 
   // Count the requests of each bank between their read and their write
   logic s2_reads;
+  logic s2_writes;
   logic [BANKS-1:0][1:0] bank_inflight;
 
   assign s2_reads = s2_req_q.kind != REQ_MARKER && s2_req_q.kind != REQ_ILLEGAL;
+  // An attached request never writes its bank, so it holds no buffer slot. It only leaves
+  // the count in a cycle it moves on as attached, and a read is taken only in such a cycle.
+  assign s2_writes = s2_reads && !s2_attach;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign bank_inflight[b] =
-        2'(s2_valid_q && s2_reads && s2_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
+        2'(s2_valid_q && s2_writes && s2_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
         2'(s3_valid_q && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
         2'(place_busy && place_set_idx[BANK_W-1:0] == BANK_W'(b));
     assign bank_rd_en[b] = s1_fire && s1_read && pipe_req_i.set[BANK_W-1:0] == BANK_W'(b);
@@ -265,7 +272,6 @@ module plc_tag_pipe
   end
 
   // Attach footprint lines to a placement in flight
-  logic s2_attach;
   logic s3_attach_early;
   pred_update_t s3_attach_update;
   logic [SLOT_W-1:0] s3_attach_offset;
@@ -341,7 +347,7 @@ module plc_tag_pipe
     s3_slot = s3_set_q.way[s3_way_q].start +
         SLOT_W'(count_of(present_of(s3_set_q.way[s3_way_q].state) & below_line));
     // An attached request takes its slot once the placement knows its start
-    if (s3_attach_q) s3_slot = place_ready ? s3_attach_offset + place_start : s3_attach_offset;
+    if (s3_attach_q) s3_slot = start_known ? s3_attach_offset + start_slot : s3_attach_offset;
     s3_near.write = s3_req_q.kind == REQ_WRITE;
     s3_near.set = s3_req_q.set;
     s3_near.slot = s3_slot;
@@ -444,6 +450,8 @@ module plc_tag_pipe
       .owner_o       (place_owner),
       .mshr_o        (place_mshr_o),
       .place_o       (place_start),
+      .start_known_o (start_known),
+      .start_slot_o  (start_slot),
       .group_needed_o(place_group_needed),
       .group_o       (place_group),
       .hold_o        (place_hold),
@@ -642,14 +650,14 @@ module plc_tag_pipe
     if (!rst_ni) begin
       s4_rel_q <= 1'b0;
     end else if (s4_free && s3_fin && (s3_hit_q || s3_attach_q)) begin
-      s4_rel_q <= s3_attach_q && !place_ready;
-    end else if (s4_rel_q && place_ready) begin
+      s4_rel_q <= s3_attach_q && !start_known;
+    end else if (s4_rel_q && start_known) begin
       s4_rel_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s4_rel_q && place_ready) s4_req_q.req.slot <= s4_req_q.req.slot + place_start;
+    if (s4_rel_q && start_known) s4_req_q.req.slot <= s4_req_q.req.slot + start_slot;
     if (s4_free && s3_fin && (s3_hit_q || s3_attach_q)) begin
       s4_hold_q       <= cam_result_i.hit;
       s4_req_q.req    <= s3_near;

@@ -122,8 +122,8 @@ and a far latency of 150 cycles.
 | Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
 | Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.1, maximum 47 on 64 sets | `make test` (`hit_stream`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
-| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.486 (missed) | `make test` (`miss_stream_fp`) |
-| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.427 (missed) | `make test` (`miss_stream_dirty`) |
+| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
+| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 44.6 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
@@ -138,10 +138,13 @@ and a far latency of 150 cycles.
 
 ## Known issues
 
-- The far read channel reaches only 0.486 when every footprint line is read after its
-  miss, and 0.427 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
-  listed). The stream takes about 33 pipeline cycles for the 16 requests of each
-  super-block (Design Review, row S4).
+- The far read channel reaches only 0.801 when every footprint line is read after its
+  miss, and 0.426 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
+  listed). The footprint stream takes 20 pipeline cycles per super-block where 17.8 are
+  allowed. The miss waits 2 cycles in stage 3 for its predictor lookup, and the first
+  attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims it takes
+  about 39 cycles, because the placement waits about 17 cycles per miss to hand its
+  victim group, and the next miss waits for the one placement entry.
 - Block misses, maintenance steps and repair steps still stall the whole pipeline until
   their layout is written, and a super-block miss waits while the previous placement is
   in flight, because there is one placement entry. At most 16 requests (half the hold
