@@ -183,7 +183,6 @@ module plc_tag_place
     set_new.way[owner].valid = 1'b1;
     set_new.way[owner].tag   = req_q.tag;
     set_new.way[owner].start = place;
-    set_new.way[owner].level = '0;
     set_new.way[owner].key   = pred_key(req_q.hint, req_q.line);
     for (int j = 0; j < SB_LINES; j++) begin
       set_new.way[owner].state[j] = footprint_q[j] ? LS_FETCHED : LS_ABSENT;
