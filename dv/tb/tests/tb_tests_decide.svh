@@ -527,6 +527,9 @@ class tb_d3_full_write_failed_test extends tb_corner_test;
       other = rng.line();
       reads.delete();
       later.delete();
+      // Let the fills of the previous round's read-back finish, so every R beat counted
+      // below belongs to this round
+      env.drain();
       ksb.fail_far_read(addr);
       beats = env.far_mem.r_count;
 
