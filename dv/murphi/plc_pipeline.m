@@ -10,11 +10,17 @@ const
   HOLD_ENTRIES : 2;
   DECIDE_CYCLES : 2;
   REQUESTS : 2;
+  UPDATES : 2;
+  ATTACH : HOLD_ENTRIES / 2;
 
-  -- Set FAULT to 1..4 to replay a case with its rule taken out.
+  -- Set FAULT to 1..8 to replay a case with its rule taken out.
   -- 1 S3 lookup blind to the S4 allocation of the same cycle,
   -- 2 MSHR retires past a lookup hit still in S3 or S4,
-  -- 3 one CAM entry per super-block, 4 no bypass into the S1 read
+  -- 3 one CAM entry per super-block, 4 no bypass into the S1 read,
+  -- 5 no update record reserved at allocation,
+  -- 6 placement reads the policy of its own cycle,
+  -- 7 no stage 3 wait behind an unplaced allocation,
+  -- 8 attached line state not merged into the placement
   FAULT : 0;
 
 type
@@ -30,6 +36,9 @@ type
   HoldLen : 0..HOLD_ENTRIES;
   StageId : 1..4;
   DecideCount : 0..DECIDE_CYCLES;
+  UpdateIdx : 0..UPDATES-1;
+  UpdateLen : 0..UPDATES;
+  AttachCount : 0..ATTACH;
 
   LineState : enum { ABSENT, PRESENT, DIRTY };
 
@@ -83,6 +92,27 @@ type
     mshr : MshrId;
   end;
 
+  -- The ahead count is a checker field: older decisions whose update is still unwritten.
+  UpdateRecord : record
+    filled : boolean;
+    ahead : UpdateLen;
+  end;
+
+  Placement : record
+    valid : boolean;
+    kind : ReqKind;
+    sb : SbId;
+    line : LineId;
+    mshr : MshrId;
+    policy : boolean;
+    state : array [LineId] of LineState;
+    attachWrite : array [LineId] of boolean;
+    attached : AttachCount;
+    reserved : boolean;
+    slot : UpdateIdx;
+    ahead : UpdateLen;
+  end;
+
   Outcome : enum { HIT, BLOCK_MISS, SB_MISS };
   BlockCase : enum { BM_GROW, BM_RELOCATE, BM_EVICT };
 
@@ -96,6 +126,10 @@ var
   hold : array [HoldIdx] of HoldEntry;
   holdLen : HoldLen;
   draining : boolean;
+  place : Placement;
+  update : array [UpdateIdx] of UpdateRecord;
+  updateLen : UpdateLen;
+  policy : boolean;
 
 -- Layout helpers
 
@@ -216,6 +250,10 @@ begin
       end;
     end;
   endfor;
+  if place.valid & mshr[place.mshr].pend[s][l] & !(oldest & found) then
+    best := place.mshr;
+    found := true;
+  end;
   assert found "CAM lookup without a hit";
   return best;
 end;
@@ -289,23 +327,88 @@ begin
   undefine hold[holdLen];
 end;
 
+-- Update queue and placement helpers
+
+procedure PushUpdate(filled : boolean; ahead : UpdateLen);
+begin
+  assert updateLen < UPDATES "update queue overflow";
+  update[updateLen].filled := filled;
+  update[updateLen].ahead := ahead;
+  updateLen := updateLen + 1;
+end;
+
+-- Write the oldest record to the predictor table, never past an unfilled one
+procedure WriteUpdate();
+begin
+  if updateLen > 0 & update[0].filled then
+    assert update[0].ahead = 0 "predictor table written out of decision order";
+    for j : UpdateIdx do
+      if j + 1 < updateLen then
+        update[j] := update[j + 1];
+        update[j].ahead := update[j].ahead - 1;
+      end;
+    endfor;
+    updateLen := updateLen - 1;
+    undefine update[updateLen];
+    if place.valid then
+      if place.reserved then
+        place.slot := place.slot - 1;
+      elsif place.ahead > 0 then
+        place.ahead := place.ahead - 1;
+      end;
+    end;
+  end;
+end;
+
+-- Older decisions with an unwritten update, the unreserved placement included
+function UpdatesAhead() : UpdateLen;
+begin
+  if place.valid & !place.reserved then return updateLen + 1; end;
+  return updateLen;
+end;
+
+function IsAttach(x : Stage) : boolean;
+begin
+  return place.valid & x.sb = place.sb & x.line != place.line;
+end;
+
+function AttachInFlight() : boolean;
+begin
+  return exists i : StageId do
+    i >= 3 & pipe[i].valid & IsAttach(pipe[i])
+  endexists;
+end;
+
+function PlaceFits() : boolean;
+var n : SbId;
+    needGroup : boolean;
+begin
+  n := Other(place.sb);
+  needGroup := sram.res[n].valid & Size(sram, n) + LINES > SLOTS & HasDirty(sram, n);
+  if chainLen = OPS then return false; end;
+  return !needGroup | (FreeGroups() > 0 & chainLen + 1 < OPS);
+end;
+
 -- Structural decisions
 
 -- Resources a decision at S4 needs this cycle
 function CanDecide(t : TagSet; x : Stage) : boolean;
 var needGroup : boolean;
 begin
+  if IsAttach(x) then
+    return holdLen < HOLD_ENTRIES & updateLen < UPDATES;
+  end;
+
   switch Classify(t, x.sb, x.line)
   case HIT:
     return !x.camHit | holdLen < HOLD_ENTRIES;
   case BLOCK_MISS:
-    if holdLen = HOLD_ENTRIES then return false; end;
+    if holdLen = HOLD_ENTRIES | updateLen = UPDATES then return false; end;
     if CanMerge(t, x.sb, x.line) then return true; end;
     needGroup := CaseOf(t, x.sb) = BM_EVICT & HasDirty(t, Other(x.sb));
   case SB_MISS:
-    if holdLen = HOLD_ENTRIES then return false; end;
-    needGroup := t.res[Other(x.sb)].valid & HasDirty(t, Other(x.sb))
-      & Size(t, Other(x.sb)) = SLOTS;
+    if place.valid | FreeMshrs() = 0 then return false; end;
+    return FAULT = 5 | updateLen < UPDATES;
   endswitch;
   if FreeMshrs() = 0 | chainLen = OPS then return false; end;
   return !needGroup | (FreeGroups() > 0 & chainLen + 1 < OPS);
@@ -313,7 +416,7 @@ end;
 
 function IsStructural(t : TagSet; x : Stage) : boolean;
 begin
-  return Classify(t, x.sb, x.line) != HIT;
+  return Classify(t, x.sb, x.line) = BLOCK_MISS;
 end;
 
 procedure Evict(var t : TagSet; v : SbId);
@@ -331,7 +434,7 @@ begin
   t.res[v].valid := false;
 end;
 
-function NewMshr(s : SbId) : MshrId;
+function TakeMshr(s : SbId) : MshrId;
 var m : MshrId;
 begin
   for i : MshrId do
@@ -342,17 +445,69 @@ begin
   for t : SbId do
     for l : LineId do mshr[m].pend[t][l] := false; endfor;
   endfor;
+  return m;
+end;
+
+function NewMshr(s : SbId) : MshrId;
+var m : MshrId;
+begin
+  m := TakeMshr(s);
   PushMshr(m);
   return m;
 end;
 
+-- Allocate a super-block miss and leave its layout to the placement
+procedure Allocate(x : Stage; var m : MshrId);
+begin
+  m := TakeMshr(x.sb);
+  for j : LineId do mshr[m].pend[x.sb][j] := true; endfor;
+  place.valid := true;
+  place.kind := x.kind;
+  place.sb := x.sb;
+  place.line := x.line;
+  place.mshr := m;
+  place.policy := policy;
+  for j : LineId do
+    place.state[j] := (j = x.line & x.kind = P_WRITE) ? DIRTY : PRESENT;
+    place.attachWrite[j] := false;
+  endfor;
+  place.attached := 0;
+  place.slot := 0;
+  place.ahead := 0;
+
+  -- Reserve the update record now so that later updates queue behind it
+  if FAULT = 5 then
+    place.reserved := false;
+    place.ahead := updateLen;
+  else
+    place.reserved := true;
+    place.slot := updateLen;
+    PushUpdate(false, updateLen);
+  end;
+end;
+
+-- Hold an attacher on the new MSHR and merge its line state into the entry
+procedure Attach(x : Stage);
+begin
+  assert x.camHit & x.camMshr = place.mshr "attached request not held on the placement's MSHR";
+  PushHold(x.sb, x.line, place.mshr);
+  if x.kind = P_WRITE then
+    place.state[x.line] := DIRTY;
+    place.attachWrite[x.line] := true;
+  end;
+  place.attached := place.attached + 1;
+  PushUpdate(true, UpdatesAhead());
+end;
+
 -- Apply one decision to the tag set and return the MSHR that holds its request
-procedure Decide(var t : TagSet; x : Stage; var held : boolean; var m : MshrId);
+procedure Decide(var t : TagSet; x : Stage; var held : boolean; var m : MshrId;
+                 var alloc : boolean);
 var n : SbId;
     c : BlockCase;
     p : SlotId;
 begin
   held := false;
+  alloc := false;
   n := Other(x.sb);
   switch Classify(t, x.sb, x.line)
   case HIT:
@@ -383,26 +538,11 @@ begin
     t.res[x.sb].state[x.line] := (x.kind = P_WRITE) ? DIRTY : PRESENT;
     mshr[m].pend[x.sb][x.line] := true;
     held := true;
+    PushUpdate(true, UpdatesAhead());
 
   case SB_MISS:
-    p := 0;
-    if t.res[n].valid then
-      if Size(t, n) < SLOTS then
-        p := Wrap(t.res[n].start + Size(t, n));
-      else
-        p := t.res[n].start;
-        Evict(t, n);
-      end;
-    end;
-    m := NewMshr(x.sb);
-    t.res[x.sb].valid := true;
-    t.res[x.sb].start := p;
-    for j : LineId do
-      t.res[x.sb].state[j] := (j = x.line) ? PRESENT : ABSENT;
-      mshr[m].pend[x.sb][j] := j = x.line;
-    endfor;
-    if x.kind = P_WRITE then t.res[x.sb].state[x.line] := DIRTY; end;
-    held := true;
+    Allocate(x, m);
+    alloc := true;
   endswitch;
 end;
 
@@ -418,11 +558,15 @@ var x : Stage;
     advance : boolean;
     wrote : boolean;
     held : boolean;
+    alloc : boolean;
+    blocked : boolean;
     m : MshrId;
     y : MshrId;
     found : boolean;
     old : TagSet;
 begin
+  WriteUpdate();
+
   -- Look up the CAM for the request in S3
   lookHit := false;
   if pipe[3].valid then
@@ -456,10 +600,13 @@ begin
   -- Decide at S4
   old := sram;
   wrote := false;
+  held := false;
+  alloc := false;
   advance := true;
   if pipe[4].valid then
     x := pipe[4];
     assert SameTags(x.view, sram) "S4 decided on a stale tag view";
+    assert !place.valid | IsAttach(x) "request to the set passed an unplaced allocation";
     if IsStructural(x.view, x) & x.cycles + 1 < DECIDE_CYCLES then
       advance := false;
       pipe[4].cycles := x.cycles + 1;
@@ -490,14 +637,18 @@ begin
         end;
       end;
 
-      t := x.view;
-      Decide(t, x, held, m);
-      if held then PushHold(x.sb, x.line, m); end;
-      sram := t;
-      wrote := true;
+      if IsAttach(x) then
+        Attach(x);
+      else
+        t := x.view;
+        Decide(t, x, held, m, alloc);
+        if held then PushHold(x.sb, x.line, m); end;
+        sram := t;
+        wrote := true;
+      end;
 
       -- Let the S3 lookup see an allocation made in the same cycle
-      if FAULT != 1 & pipe[3].valid & held then
+      if FAULT != 1 & pipe[3].valid & (held | alloc) then
         if mshr[m].pend[pipe[3].sb][pipe[3].line] then
           lookHit := true;
           lookMshr := CamMshr(pipe[3].sb, pipe[3].line, FAULT = 3);
@@ -515,8 +666,23 @@ begin
     end;
   endfor;
 
+  -- Hold every request but an attacher in S3 while the placement is in flight
+  blocked := false;
+  if FAULT != 7 & advance & pipe[3].valid & place.valid then
+    blocked := !(IsAttach(pipe[3]) & place.attached < ATTACH);
+  end;
+
+  if blocked then
+    undefine pipe[4];
+    pipe[4].valid := false;
+    if wrote then
+      pipe[3].view := sram;
+      if pipe[2].valid then pipe[2].view := sram; end;
+    end;
+  end;
+
   -- Advance the stages with the S4 write bypassed into every younger one
-  if advance then
+  if advance & !blocked then
     pipe[4] := pipe[3];
     if pipe[4].valid then
       if wrote then pipe[4].view := sram; end;
@@ -558,13 +724,18 @@ begin
   undefine hold;
   holdLen := 0;
   draining := false;
+  undefine place;
+  place.valid := false;
+  undefine update;
+  updateLen := 0;
+  policy := false;
 end;
 
 -- Clock edges, with or without a new request
 
 function Idle() : boolean;
 begin
-  return chainLen = 0 & holdLen = 0
+  return chainLen = 0 & holdLen = 0 & !place.valid & updateLen = 0
     & forall i : StageId do !pipe[i].valid endforall;
 end;
 
@@ -617,11 +788,79 @@ begin
   draining := false;
 end;
 
+-- Placement and policy marker
+
+rule "placement writes the layout"
+  place.valid & !AttachInFlight() & holdLen < HOLD_ENTRIES & PlaceFits()
+    & (place.reserved | updateLen < UPDATES)
+==>
+var t : TagSet;
+    n : SbId;
+    p : SlotId;
+    used : boolean;
+begin
+  -- Place the new resident after the neighbor or over it
+  t := sram;
+  n := Other(place.sb);
+  p := 0;
+  if t.res[n].valid then
+    if Size(t, n) + LINES <= SLOTS then
+      p := Wrap(t.res[n].start + Size(t, n));
+    else
+      p := t.res[n].start;
+      Evict(t, n);
+    end;
+  end;
+
+  used := (FAULT = 6) ? policy : place.policy;
+  assert used = place.policy "placement used a policy other than the one captured at allocation";
+
+  -- Write the entry with the attached line states merged
+  t.res[place.sb].valid := true;
+  t.res[place.sb].start := p;
+  for j : LineId do
+    if FAULT = 8 then
+      t.res[place.sb].state[j] := (j = place.line & place.kind = P_WRITE) ? DIRTY : PRESENT;
+    else
+      t.res[place.sb].state[j] := place.state[j];
+    end;
+    if place.attachWrite[j] then
+      assert t.res[place.sb].state[j] = DIRTY "placement lost the line state of an attached write";
+    end;
+  endfor;
+  sram := t;
+
+  -- Hand the chain entry, the demanded request and the update record
+  PushMshr(place.mshr);
+  PushHold(place.sb, place.line, place.mshr);
+  if place.reserved then
+    update[place.slot].filled := true;
+  else
+    PushUpdate(true, place.ahead);
+  end;
+
+  -- Forward the layout into every stage
+  for i : StageId do
+    if i >= 2 & pipe[i].valid then pipe[i].view := sram; end;
+  endfor;
+
+  undefine place;
+  place.valid := false;
+end;
+
+-- A marker that changes the victim policy can pass a placement.
+rule "policy marker"
+  place.valid
+==>
+begin
+  policy := !policy;
+end;
+
 -- Miss and write-back engines
 
 ruleset m : MshrId do
   rule "op ready"
-    mshr[m].state = M_ACTIVE & ChainGo(PosOfMshr(m))
+    mshr[m].state = M_ACTIVE & PosOfMshr(m) < chainLen & ChainGo(PosOfMshr(m))
   ==>
   begin
     mshr[m].state := M_READY;
