@@ -369,7 +369,7 @@ end;
 
 function IsAttach(x : Stage) : boolean;
 begin
-  return place.valid & x.sb = place.sb & x.line != place.line;
+  return place.valid & x.sb = place.sb & x.line > place.line;
 end;
 
 function AttachInFlight() : boolean;
@@ -384,7 +384,8 @@ var n : SbId;
     needGroup : boolean;
 begin
   n := Other(place.sb);
-  needGroup := sram.res[n].valid & Size(sram, n) + LINES > SLOTS & HasDirty(sram, n);
+  needGroup := sram.res[n].valid & Size(sram, n) + LINES - place.line > SLOTS
+    & HasDirty(sram, n);
   if chainLen = OPS then return false; end;
   return !needGroup | (FreeGroups() > 0 & chainLen + 1 < OPS);
 end;
@@ -460,7 +461,7 @@ end;
 procedure Allocate(x : Stage; var m : MshrId);
 begin
   m := TakeMshr(x.sb);
-  for j : LineId do mshr[m].pend[x.sb][j] := true; endfor;
+  for j : LineId do mshr[m].pend[x.sb][j] := j >= x.line; endfor;
   place.valid := true;
   place.kind := x.kind;
   place.sb := x.sb;
@@ -468,9 +469,10 @@ begin
   place.mshr := m;
   place.policy := policy;
   for j : LineId do
-    place.state[j] := (j = x.line & x.kind = P_WRITE) ? DIRTY : PRESENT;
+    place.state[j] := (j < x.line) ? ABSENT : PRESENT;
     place.attachWrite[j] := false;
   endfor;
+  if x.kind = P_WRITE then place.state[x.line] := DIRTY; end;
   place.attached := 0;
   place.slot := 0;
   place.ahead := 0;
@@ -804,7 +806,7 @@ begin
   n := Other(place.sb);
   p := 0;
   if t.res[n].valid then
-    if Size(t, n) + LINES <= SLOTS then
+    if Size(t, n) + LINES - place.line <= SLOTS then
       p := Wrap(t.res[n].start + Size(t, n));
     else
       p := t.res[n].start;
@@ -820,7 +822,8 @@ begin
   t.res[place.sb].start := p;
   for j : LineId do
     if FAULT = 8 then
-      t.res[place.sb].state[j] := (j = place.line & place.kind = P_WRITE) ? DIRTY : PRESENT;
+      t.res[place.sb].state[j] := (j < place.line) ? ABSENT : PRESENT;
+      if j = place.line & place.kind = P_WRITE then t.res[place.sb].state[j] := DIRTY; end;
     else
       t.res[place.sb].state[j] := place.state[j];
     end;

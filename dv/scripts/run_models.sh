@@ -7,11 +7,20 @@ cd "$root"
 out=${BUILD:-build}/model
 mkdir -p "$out"
 command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install rumur)"; exit 1; }
+fault=${FAULT:-0}
 
-for model in dv/murphi/*.m; do
+for model in ${MODELS:-dv/murphi/*.m}; do
   name=$(basename "$model" .m)
-  echo "model: $name"
-  rumur --threads 2 --output "$out/$name.c" "$model"
+  echo "model: $name (FAULT $fault)"
+
+  # Set the fault constant in a copy so that the source keeps FAULT 0
+  sed "s/^  FAULT : 0;/  FAULT : $fault;/" "$model" > "$out/$name.m"
+  grep -q "^  FAULT : $fault;" "$out/$name.m" || { echo "model: no FAULT constant in $model"; exit 1; }
+
+  echo "model: building $name"
+  rumur --threads 2 --output "$out/$name.c" "$out/$name.m"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
+
+  echo "model: running $name"
   timeout 600 "$out/$name" | tee "$out/$name.log" | tail -n 20
 done
