@@ -6,26 +6,29 @@ Two Murphi models check the ordering rules of the slice before the miss engine, 
 write-back engine, the hold queue and the tag pipeline are written in RTL. The message
 model (``dv/murphi/plc_messages.m``) contains the messages between MSHRs, victim records,
 the hold queue and both memories. The pipeline model (``dv/murphi/plc_pipeline.m``)
-contains the tag pipeline cycle by cycle with the hazard CAM, the hold queue and the set
-chain. Both are written for rumur (Debian package ``rumur``).
+contains the tag pipeline cycle by cycle with the hazard CAM, the hold queue, the set
+chain, the placement entry and the predictor update queue. Both are written for rumur (Debian package ``rumur``).
 
 Running the models
 ==================
 
-You run both models with ``make model``. For each model X the target runs::
+You run both models with ``make model``. For each model X the target copies
+``dv/murphi/X.m`` to ``build/model/X.m`` with the ``FAULT`` constant set, and runs::
 
-   rumur --output build/model/X.c dv/murphi/X.m
+   rumur --threads 2 --output build/model/X.c build/model/X.m
    cc -O2 -mcx16 -o build/model/X build/model/X.c -lpthread
    build/model/X
 
+You can pick the fault with ``FAULT=n`` and the models with ``MODELS`` (for example
+``FAULT=5 MODELS=dv/murphi/plc_pipeline.m make model``).
+
 A model passes when the verifier prints ``No error found``. Any failed assertion or
-invariant, a read of an undefined value or a deadlock ends the run with a trace. Note
-that rumur builds the verifier with one thread per hardware thread of the machine that
-generated it. Add ``--threads 2`` to the rumur command to limit it.
+invariant, a read of an undefined value or a deadlock ends the run with a trace.
 
 Each model has a constant ``FAULT``, 0 by default. Setting it to another value takes one
 rule out, so that you can replay the case that the rule prevents. The cases are listed in
-the tables below, and each has a test case description in ``dv/tests/cases``.
+the tables below. The message model cases and pipeline cases 1 to 4 also have a test case
+description in ``dv/tests/cases``.
 
 Message model
 =============
@@ -98,13 +101,38 @@ Pipeline model
 The pipeline model holds the same set in a one-port tag array read at stage 1 and written
 at stage 4. Stage 3 looks up the hazard CAM, and stage 4 decides, writes the tags and
 hands hits, held requests and MSHR allocations. It has two MSHRs, one victim record, a
-hold queue of two and a set chain of three items. A structural decision stays in stage 4
-for two cycles and stalls every younger request. The S4 write is bypassed into the
-stage 1 read and into stages 2 and 3. The hold queue releases one request per cycle, and
-an MSHR retires at the end of a cycle in which it is ready and holds no request. Data
-and the near and far memories are left out, and every super-block miss fetches only its
-demanded line. At most two requests are in the pipeline at once, which is enough for every
-two-request race between stages.
+hold queue of two, a set chain of three items, one placement entry and an update queue of
+two records. A block miss stays in stage 4 for two cycles and stalls every younger
+request. The S4 write is bypassed into the stage 1 read and into stages 2 and 3. The hold
+queue releases one request per cycle, and an MSHR retires at the end of a cycle in which
+it is ready and holds no request. Data and the near and far memories are left out. At
+most two requests are in the pipeline at once, which is enough for every two-request race
+between stages.
+
+A super-block miss is decided in two steps. The allocation takes an MSHR, opens the
+placement entry, reserves an unfilled record at the tail of the update queue and captures
+the victim policy, all in the cycle the miss is decided. The footprint is the demanded
+line and every line above it, and all of them are pending in the CAM entry of the new
+MSHR. A miss on line 0 therefore fetches both lines, and a miss on line 1 leaves line 0 to
+a later block miss. The placement is a separate rule that can fire in any later cycle. It builds the
+layout (evicting the neighbor when both do not fit), fills the reserved record, writes the
+tags, enters the MSHR and any victim group into the set chain, holds the demanded request
+and forwards the new tags into stages 2 to 4. The MSHR cannot raise ``op_ready`` before
+it is in the chain.
+
+While the placement is in flight, a request to a footprint line of the new super-block
+other than the demanded line attaches. It passes stage 3, finds the new MSHR in the CAM and
+is held on it at stage 4. A write merges its line state into the placement entry, and the
+request queues a filled update record behind the reserved one. At most ``HOLD_ENTRIES`` / 2
+requests attach to one placement, and the placement waits while an attacher is in stage 3
+or 4. Every other request to the set waits in stage 3, and stage 4 is left empty behind
+it. A policy marker rule can change the policy at any time while a placement is in flight.
+
+The update queue writes its oldest record to the predictor table each cycle and stops at
+an unfilled record. Block misses and attachers queue a filled record. Hits queue none,
+because no hit can pass a placement. Each record also carries a checker count of the older
+decisions whose update is still unwritten, which the unreserved placement of FAULT 5
+counts too.
 
 Properties
 ==========
@@ -132,6 +160,16 @@ Properties
      - Far writes of a line complete in decision order. A request is held exactly when a
        live operation moves its line, on the youngest such operation. Held requests to a
        line are released in decision order. Stage 4 decides on the current tag state.
+   * - Update order
+     - Pipeline
+     - The predictor table is written in decision order. The record written must have no
+       older decision with an unwritten update.
+   * - Placement
+     - Pipeline
+     - The placement uses the policy captured at allocation. Every line that an attached
+       write merged is dirty in the layout written. An attacher is held on the placement's
+       MSHR. No request to the set other than an attacher reaches stage 4 while an
+       allocation is unplaced.
    * - Deadlock
      - Both
      - rumur deadlock check. The pipeline model adds a rule that stops new requests, so
@@ -143,9 +181,12 @@ Properties
 Results
 =======
 
-The default runs were measured with the three commands of ``make model``, the verifier
-pinned to two cores with ``taskset -c 6,7`` on a shared eight-core machine. The fault
-runs used ``rumur --threads 2`` on the same machine. Times are the verifier's own.
+The message model runs were measured with the three commands of ``make model``, the
+default run with the verifier pinned to two cores with ``taskset -c 6,7`` on a shared
+eight-core machine. The pipeline model runs used ``rumur --threads 2`` on the same machine
+while it carried a load average of about 16, so their times are long. Times are the
+verifier's own. The pipeline model keeps the bounds given above, and its FAULT 0 run ends
+in about 7 minutes.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -202,31 +243,55 @@ runs used ``rumur --threads 2`` on the same machine. Times are the verifier's ow
      - 0
      - None
      - No error
-     - 6,052,833
-     - 90 s
+     - 12,880,545
+     - 425 s
    * - Pipeline
      - 1
      - Stage 3 lookup sees the stage 4 allocation
-     - Hit on a moving line
-     - 380
+     - Attacher not held on the new MSHR
+     - 2,835
      - 0 s
    * - Pipeline
      - 2
      - Stage 4 drops a hit on a retired MSHR
      - Held on a retired MSHR
-     - 7,422
+     - 582
      - 0 s
    * - Pipeline
      - 3
      - Hold on the youngest operation (review R1)
      - Held on the older MSHR
-     - 35,852
-     - 1 s
+     - 975,663
+     - 12 s
    * - Pipeline
      - 4
      - Bypass into the stage 1 read
      - Stale tag view
-     - 4,198
+     - 5,398
+     - 0 s
+   * - Pipeline
+     - 5
+     - Update record reserved at allocation
+     - Table written out of order
+     - 6,656
+     - 0 s
+   * - Pipeline
+     - 6
+     - Policy captured at allocation
+     - Policy read at placement
+     - 312
+     - 0 s
+   * - Pipeline
+     - 7
+     - Stage 3 wait behind an unplaced allocation
+     - Non-attacher passed
+     - 786
+     - 0 s
+   * - Pipeline
+     - 8
+     - Attached line state merged into the placement
+     - Attached write lost
+     - 7,252
      - 0 s
 
 Findings
@@ -246,9 +311,11 @@ engine of the slice keeps the same rule (Design Review, row M1).
 The stage 3 CAM lookup must also match the entry that stage 4 allocates or merges in the
 same cycle. Otherwise a read accepted right behind a miss to its line misses the CAM and
 is dispatched ahead of the fill and the write (FAULT 1,
-``murphi_pipe_lookup_same_cycle.txt``). In the slice a structural decision stalls every
-younger request, so the lookup of a younger request always comes at least a cycle after
-the allocation.
+``murphi_pipe_lookup_same_cycle.txt``). With the two-step decision the first request to
+miss the entry is an attacher right behind the allocation, which is then not held on the
+new MSHR. In the slice a request to a set whose layout is still to be written waits in
+stage 2, so the lookup of a younger request always comes at least a cycle after the
+allocation.
 
 A lookup hit carried from stage 3 into stage 4 must be dropped when its MSHR has retired
 or retires in that cycle. The request is then dispatched as a hit, which is safe because
@@ -257,6 +324,17 @@ Otherwise the request is held on a retired MSHR (FAULT 2,
 ``murphi_pipe_retire_after_lookup.txt``). A first fix that kept the MSHR from retiring
 while a hit on it was in stage 3 or 4 deadlocked, because a stalled stage 4 miss then
 waited for that very MSHR.
+
+The two-step super-block miss decision needs four rules, and the pipeline model finds a
+case for each one taken out. The update record must be reserved at allocation. A record
+filled only at placement lands behind the early update of an attached request, so the
+predictor table is written out of decision order (FAULT 5). The placement must use the
+policy captured at allocation, because a policy marker can pass it (FAULT 6). Every
+request to the set other than an attacher must wait until the layout is written, or it
+reaches stage 4 with the allocation still unplaced (FAULT 7). The line state of an
+attached write must be merged into the placement entry, or the placement writes the line
+as clean (FAULT 8). With all four rules in place, the FAULT 0 run finds no error, so no
+design case was found in the two-step decision.
 
 With every stated rule in place, the models show that the review cases R1 to R4 and the
 two cases of the second review (a younger request overtaking a held one, and younger
@@ -275,12 +353,18 @@ The following choices were made where the rules left room:
   the fill, so answering from the far read buffer is not modelled.
 - A partial write is modelled as a write of the whole line that still needs the far read.
 - A flush step evicts one resident.
+- The pipeline model keeps a non-attacher in stage 3, not stage 2, while a placement is in
+  flight, and the placement waits while an attacher is in stage 3 or stage 4. An attacher
+  therefore never waits at stage 4 for the start slot.
+- The footprint is fixed by the demanded line, and it is not looked up. The victim policy is one bit that the placement only has to carry unchanged,
+  because with two super-blocks the victim is forced.
 
 Left out
 ========
 
-The models leave out the predictor, the victim policies and ranks (with two super-blocks
-a placement never depends on them), invalidation, errors and repair, reset, upstream R
+The models leave out the predictor lookup and table contents, the victim ranks and
+thresholds (with two super-blocks a placement never depends on them), the far reads that
+start before the placement and the parked fills, invalidation, errors and repair, reset, upstream R
 and B ordering per ID, forwarding from the write-back buffer, and requests in more than
 one set. The message model checks runs of at most four decisions from reset. The pipeline
 model has no data, no maintenance steps and at most two requests in the pipeline.
