@@ -92,7 +92,7 @@ type
     mshr : MshrId;
   end;
 
-  -- The ahead count is a checker field: older decisions whose update is still unwritten.
+  -- The ahead count is a checker field that counts older decisions with an unwritten update.
   UpdateRecord : record
     filled : boolean;
     ahead : UpdateLen;
