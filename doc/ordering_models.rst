@@ -114,10 +114,10 @@ placement entry, reserves an unfilled record at the tail of the update queue and
 the victim policy, all in the cycle the miss is decided. The footprint is the demanded
 line and every line above it, and all of them are pending in the CAM entry of the new
 MSHR. A miss on line 0 therefore fetches both lines, and a miss on line 1 leaves line 0 to
-a later block miss. The placement is a separate rule that can fire in any later cycle. It builds the
-layout (evicting the neighbor when both do not fit), fills the reserved record, writes the
-tags, enters the MSHR and any victim group into the set chain, holds the demanded request
-and forwards the new tags into stages 2 to 4. The MSHR cannot raise ``op_ready`` before
+a later block miss. The placement is a separate rule that can fire in any later cycle.
+It builds the layout (evicting the neighbor when both do not fit), fills the reserved
+record, writes the tags, enters the MSHR and any victim group into the set chain, holds
+the demanded request and forwards the new tags into stages 2 to 4. The MSHR cannot raise ``op_ready`` before
 it is in the chain.
 
 While the placement is in flight, a request to a footprint line of the new super-block
