@@ -27,8 +27,8 @@ invariant, a read of an undefined value or a deadlock ends the run with a trace.
 
 Each model has a constant ``FAULT``, 0 by default. Setting it to another value takes one
 rule out, so that you can replay the case that the rule prevents. The cases are listed in
-the tables below. The message model cases and pipeline cases 1 to 4 also have a test case
-description in ``dv/tests/cases``.
+the tables below. Every message model case and pipeline cases 1 to 8 also have a test
+case description in ``dv/tests/cases``.
 
 Message model
 =============

@@ -508,6 +508,18 @@ Each counterexample of the Murphi models is written up as a test case in
    * - ``murphi_pipe_s1_bypass``
      - Pipeline 4
      - ``pipe_s1_bypass``
+   * - ``murphi_pipe_update_reserved``
+     - Pipeline 5
+     - ``d1_update_slot``
+   * - ``murphi_pipe_policy_captured``
+     - Pipeline 6
+     - ``d5_policy_marker``
+   * - ``murphi_pipe_nonattacher_waits``
+     - Pipeline 7
+     - ``pipe_lookup_resident``, ``placement_overlap``
+   * - ``murphi_pipe_attach_merge``
+     - Pipeline 8
+     - ``pipe_lookup_footprint``, ``placement_overlap``
 
 The three findings of Ordering Models, section Findings, are covered as follows. The
 ordering of far writes after full-write allocations is ``m1_full_write_far_order``, the
