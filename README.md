@@ -129,10 +129,10 @@ and a far latency of 150 cycles.
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 12,880,545 states (pipeline with the two-step super-block miss decision) | `make model` |
 | Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
-| Cell count, whole slice | None stated | 933,260 cells, 276,130 µm² | `make synth` |
+| Cell count, whole slice | None stated | 933,919 cells, 275,618 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | -183.1 ps (missed), 5,488 failing endpoints, all in the response scheduler | `make synth` |
-| Worst paths, whole slice | None stated | `plc_front_end` `rbuf_free_q` (the response buffer free list) to the read `plc_resp_order` `head_q`, -183.1 ps, 138 logic levels, and to `plc_resp_sched` `rd_error_q`, -114.3 ps | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | +267.6 ps, no failing endpoints | `make synth` |
+| Worst paths, whole slice | None stated | `plc_wb_engine` `issued_q` to `far_wr_o`, +267.6 ps, 89 logic levels, and the near R ID into the read order of `plc_resp_sched`, +361.5 ps | `make synth` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
@@ -169,12 +169,11 @@ and a far latency of 150 cycles.
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
   admitted about 2,050 requests.
-- The slice misses 333 MHz in `make synth` with a worst setup slack of -183.1 ps at the
-  slow corner, before placement. Every failing endpoint lies in the response scheduler, on
-  paths that start at the response buffer free list of the front end, pick the entry for
-  an accepted read and write it into the per-ID read order in the same cycle. The first
-  synthesis gave -4,225.7 ps, from a priority loop in the read order's round-robin pick,
-  which is now a binary tree. The free-list pick is the next to restructure or register.
+- The whole-slice rows of the results table come from `make synth` on the build with the
+  registered free-list picks, before the two-step decision, the per-line release, the
+  far read buffer answers and the victim selector rework were added. The slice with those
+  changes has not been synthesized. `plc_attach` alone has +65.3 ps, and the victim
+  selector alone passes at both sizes.
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
 - Two properties are still proved only on the cut layouts of the whole-selector tasks:
