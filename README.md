@@ -124,7 +124,7 @@ and a far latency of 150 cycles.
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
-| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 44.6 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
+| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.1 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 12,880,545 states (pipeline with the two-step super-block miss decision) | `make model` |
@@ -159,7 +159,7 @@ and a far latency of 150 cycles.
 - `tb_env`'s set dump gives up after 100 status polls. A tag-debug read behind a miss that
   waits for an MSHR can take about 2,000 cycles, so a dump under full MSHR load can
   report a timeout that is not a design fault. `placement_overlap` polls up to 3,000 times.
-- Per-row batching lowers the row switches only from 47.2 to 44.6 per 100 near operations
+- Per-row batching lowers the row switches only from 47.2 to 45.1 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
 - When another decision evicts a super-block before its repair step, that eviction writes
