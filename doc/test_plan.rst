@@ -437,8 +437,13 @@ run.
        repair records, repair steps and failed-line answers, and far read look-ups that
        answer wait while an older live group of the super-block exists. Every line-in-place
        report is checked against the move or fill that caused it, and at ``op_ready`` the
-       reported lines must equal the lines the operation places. Deferred allocations are
-       not driven by this bench
+       reported lines must equal the lines the operation places. Deferred fills are placed
+       0 to 20 cycles after their allocation, in nine directed cases and among the random
+       fills, with far data returning before and after the placement. A deferred MSHR must
+       start its far reads before the placement, and it must not write a fill, report a
+       line, raise ``op_ready`` or retire before it. Each fill must land at the placement
+       start plus its offset, and the set chain entry is made at the placement, in
+       decision order with the other operations of the set
    * - ``hold_queue``
      - Release order and stability under random ``op_ready`` and a full pool, SLVERR
        releases of failed lines and full writes that end a failure, and per-line release by

@@ -4,6 +4,7 @@ module tb;
   import plc_pkg::*;
 
   localparam int unsigned TARGET_OPS = 800;
+  localparam int unsigned FILL_OPS = 200;
   localparam int unsigned MAX_CYCLES = 400000;
   localparam int unsigned TEST_SETS = 4;
   localparam int unsigned TAG_POOL = 6;
@@ -15,6 +16,7 @@ module tb;
 
   logic mshr_valid;
   mshr_alloc_t mshr_alloc;
+  logic mshr_defer;
   logic mshr_ready;
   logic [MSHR_W-1:0] mshr_alloc_idx;
   logic cam_query_valid;
@@ -28,10 +30,13 @@ module tb;
   cam_query_t hold_look;
   logic hold_look_nb;
   logic hold_in_place;
+  logic moved_valid;
+  logic [MSHR_W-1:0] moved_mshr;
+  logic moved_nb;
+  logic [LINE_W-1:0] moved_line;
   logic place_valid;
   logic [MSHR_W-1:0] place_mshr;
-  logic place_nb;
-  logic [LINE_W-1:0] place_line;
+  logic [SLOT_W-1:0] place_start;
   logic hold_pend;
   logic [MSHR_W-1:0] hold_pend_mshr;
   logic hold_release;
@@ -89,12 +94,12 @@ module tb;
       .rst_ni             (rst_n),
       .mshr_valid_i       (mshr_valid),
       .mshr_alloc_i       (mshr_alloc),
-      .mshr_defer_i       (1'b0),
+      .mshr_defer_i       (mshr_defer),
       .mshr_ready_o       (mshr_ready),
       .mshr_alloc_idx_o   (mshr_alloc_idx),
-      .place_valid_i      (1'b0),
-      .place_mshr_i       ('0),
-      .place_start_i      ('0),
+      .place_valid_i      (place_valid),
+      .place_mshr_i       (place_mshr),
+      .place_start_i      (place_start),
       .cam_query_valid_i  (cam_query_valid),
       .cam_query_i        (cam_query),
       .cam_result_o       (cam_result),
@@ -105,10 +110,10 @@ module tb;
       .hold_look_i        (hold_look),
       .hold_look_nb_o     (hold_look_nb),
       .hold_in_place_o    (hold_in_place),
-      .moved_valid_o      (place_valid),
-      .moved_mshr_o       (place_mshr),
-      .moved_nb_o         (place_nb),
-      .moved_line_o       (place_line),
+      .moved_valid_o      (moved_valid),
+      .moved_mshr_o       (moved_mshr),
+      .moved_nb_o         (moved_nb),
+      .moved_line_o       (moved_line),
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
       .hold_check_i       (hold_check),
@@ -190,6 +195,16 @@ module tb;
     bit [GROUPS-1:0] snap;
     int unsigned snap_life[GROUPS];
     longint unsigned blocked_until;
+    bit deferred;
+    bit placed;
+    bit chained;
+    longint unsigned chain_seq;
+    int unsigned gap;
+    int unsigned plan_start;
+    bit alone;
+    int unsigned early_reads;
+    int unsigned early_fills;
+    int unsigned early_offers;
   endclass
 
   mshr_model mm[MSHRS];
@@ -261,6 +276,43 @@ module tb;
   int unsigned early_releases = 0;
   int unsigned placed_inserts = 0;
   int unsigned nb_inserts = 0;
+
+  // Deferred allocations, of which one at a time waits for its placement
+  int defer_mshr = -1;
+  longint unsigned place_due;
+  bit place_hold;
+  int unsigned alloc_gap;
+  int unsigned alloc_start;
+  longint unsigned next_chain = 0;
+  int unsigned deferrals = 0;
+  int unsigned zero_gaps = 0;
+  int unsigned full_gaps = 0;
+  int unsigned early_fills = 0;
+  int unsigned late_fills = 0;
+  int unsigned early_read_mshrs = 0;
+  int unsigned early_holds = 0;
+  int unsigned quiet_places = 0;
+
+  // Directed cases and their far-side settings
+  typedef struct {
+    int unsigned at;
+    mshr_alloc_t op;
+    bit defer;
+    int unsigned gap;
+    int start;
+  } script_item_t;
+
+  localparam int unsigned CASES = 9;
+
+  script_item_t script[$];
+  bit directed = 1'b1;
+  bit fills_only = 1'b0;
+  int unsigned case_index = 0;
+  longint unsigned case_start = 0;
+  int unsigned fill_min = 4;
+  int unsigned fill_max = 60;
+  int unsigned error_pct = 3;
+  int unsigned far_ready_pct = 70;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -336,7 +388,7 @@ module tb;
   endfunction
 
   // Record a newly accepted operation
-  task automatic add_mshr(int unsigned m, mshr_alloc_t op);
+  task automatic add_mshr(int unsigned m, mshr_alloc_t op, bit defer);
     mshr_model   x;
     int unsigned above;
     int unsigned line_slot;
@@ -344,6 +396,17 @@ module tb;
     x = new();
     x.op = op;
     x.seq = next_seq++;
+    x.deferred = defer;
+    x.placed = !defer;
+    x.chained = 1'b0;
+    x.early_reads = 0;
+    x.early_fills = 0;
+    x.early_offers = 0;
+    x.alone = free_count > SB_LINES;
+    for (int unsigned o = 0; o < MSHRS; o++) begin
+      if (live[o] && mm[o].far_lines.size() != 0) x.alone = 1'b0;
+    end
+    for (int unsigned g = 0; g < GROUPS; g++) if (glive[g]) x.alone = 1'b0;
     if (op.fetch[op.line]) x.far_lines.push_back(op.line);
     for (int unsigned j = 0; j < SB_LINES; j++) begin
       if (op.fetch[j] && j != op.line) x.far_lines.push_back(j);
@@ -455,6 +518,116 @@ module tb;
     return 1'b0;
   endfunction
 
+  // Whether an allocation may be raised beside the waiting placement. A placement uses the
+  // chain port, and no other decision of its set may come before it.
+  function automatic bit may_raise(mshr_alloc_t op, bit defer);
+    bit waiting;
+    waiting = defer_mshr >= 0 && !place_valid;
+    if (place_valid && !defer) return 1'b0;
+    if (waiting && (defer || op.set == mm[defer_mshr].op.set)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Build a fill of the given lines
+  function automatic mshr_alloc_t fill_of(int unsigned set, int unsigned tag, int unsigned line,
+                                          line_vec_t present, line_vec_t fetch);
+    mshr_alloc_t op;
+    op = '0;
+    op.kind = OP_FILL;
+    op.set = SET_W'(set);
+    op.tag = TAG_W'(tag);
+    op.start = SLOT_W'($urandom_range(ROW_SLOTS - 1));
+    op.line = LINE_W'(line);
+    op.present = present;
+    op.present[line] = 1'b1;
+    op.fetch = fetch & op.present;
+    return op;
+  endfunction
+
+  function automatic line_vec_t line_range(int unsigned low, int unsigned count);
+    line_vec_t vec;
+    vec = '0;
+    for (int unsigned j = low; j < low + count; j++) vec[j] = 1'b1;
+    return vec;
+  endfunction
+
+  task automatic add_item(int unsigned at, mshr_alloc_t op, bit defer, int unsigned gap, int start);
+    script_item_t item;
+    item.at = at;
+    item.op = op;
+    item.defer = defer;
+    item.gap = gap;
+    item.start = start;
+    script.push_back(item);
+  endtask
+
+  // Load one directed case
+  task automatic load_case(int unsigned index);
+    line_vec_t   lines;
+    mshr_alloc_t op;
+    fill_min = 4;
+    fill_max = 30;
+    error_pct = 0;
+    far_ready_pct = 100;
+    case (index)
+      0: begin
+        $display("miss_engine: case 0, far data returns before the placement");
+        fill_max = 8;
+        add_item(0, fill_of(0, 1, 3, line_range(0, 8), '1), 1'b1, 20, 40);
+      end
+      1: begin
+        $display("miss_engine: case 1, placement in the next cycle, far data after it");
+        fill_min = 30;
+        fill_max = 60;
+        add_item(0, fill_of(1, 2, 20, random_lines(20), '1), 1'b1, 0, -1);
+      end
+      2: begin
+        $display("miss_engine: case 2, far data on both sides of the placement");
+        fill_max = 40;
+        add_item(0, fill_of(2, 3, 40, line_range(30, 20), '1), 1'b1, 10, -1);
+      end
+      3: begin
+        $display("miss_engine: case 3, placement near the row end, so the fills wrap");
+        add_item(0, fill_of(3, 4, 10, line_range(0, 30), '1), 1'b1, 15, ROW_SLOTS - 5);
+      end
+      4: begin
+        $display(
+            "miss_engine: case 4, deferred fill between older and younger operations of its set");
+        op = random_op(OP_GROW);
+        op.set = SET_W'(1);
+        add_item(0, op, 1'b0, 0, -1);
+        add_item(1, fill_of(1, 5, 7, random_lines(30), '1), 1'b1, 15, -1);
+        add_item(3, fill_of(2, 5, 9, random_lines(30), '1), 1'b0, 0, -1);
+        add_item(30, fill_of(1, 0, 2, random_lines(30), '1), 1'b0, 0, -1);
+      end
+      5: begin
+        $display("miss_engine: case 5, deferred allocations in their previous placement's cycle");
+        add_item(0, fill_of(0, 2, 5, random_lines(25), '1), 1'b1, 5, -1);
+        add_item(1, fill_of(1, 3, 6, random_lines(25), '1), 1'b1, 3, -1);
+        add_item(2, fill_of(1, 4, 60, random_lines(25), '1), 1'b1, 0, -1);
+      end
+      6: begin
+        $display("miss_engine: case 6, deferred full write with nothing to fetch");
+        add_item(0, fill_of(2, 1, 33, '0, '0), 1'b1, 12, -1);
+      end
+      7: begin
+        $display("miss_engine: case 7, failed far reads before the placement");
+        fill_max  = 10;
+        error_pct = 30;
+        add_item(0, fill_of(3, 2, 50, line_range(48, 16), '1), 1'b1, 20, -1);
+      end
+      8: begin
+        $display("miss_engine: case 8, demanded line not fetched");
+        lines = random_lines(15);
+        lines[12] = 1'b1;
+        op = fill_of(0, 5, 12, lines, lines);
+        op.fetch[12] = 1'b0;
+        add_item(0, op, 1'b1, 8, -1);
+      end
+      default: ;
+    endcase
+  endtask
+
   // Write-back engine look-up, answered three cycles after the query
   // A line of a super-block with an older live group waits for one of those groups. The
   // groups of this model hold no data, so nothing is forwarded and no read-out is reported.
@@ -500,6 +673,7 @@ module tb;
     bit far_prev_accept;
     bit far_new;
     int unsigned pend_left;
+    int unsigned target;
 
     void'($urandom(32'd2024));
     pend_left = 0;
@@ -547,9 +721,15 @@ module tb;
     end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    $display("miss_engine: random operations of every kind until %0d have retired", TARGET_OPS);
+    target = TARGET_OPS;
+    mshr_defer = 1'b0;
+    place_valid = 1'b0;
+    place_mshr = '0;
+    place_start = '0;
+    place_hold = 1'b0;
+    $display("miss_engine: %0d directed cases of deferred allocations", CASES);
 
-    while (retired < TARGET_OPS && now < MAX_CYCLES) begin
+    while ((directed || fills_only || retired < target) && now < MAX_CYCLES) begin
       @(negedge clk);
       now++;
 
@@ -575,7 +755,7 @@ module tb;
           else gtimer[g]--;
         end else if (gtimer[g] != 0) begin
           gtimer[g]--;
-        end else if ($urandom_range(999) < 15) begin
+        end else if (!directed && !fills_only && $urandom_range(999) < 15) begin
           glive[g] = 1'b1;
           glife[g]++;
           gsb[g] =
@@ -592,7 +772,8 @@ module tb;
         int head;
         head = -1;
         for (int unsigned m = 0; m < MSHRS; m++) begin
-          if (live[m] && int'(mm[m].op.set) == s && (head < 0 || mm[m].seq < mm[head].seq))
+          if (live[m] && mm[m].chained && int'(mm[m].op.set) == s &&
+              (head < 0 || mm[m].chain_seq < mm[head].chain_seq))
             head = m;
         end
         if (head >= 0 && !mm[head].go) begin
@@ -607,11 +788,87 @@ module tb;
       end
       for (int unsigned m = 0; m < MSHRS; m++) chain_go[m] = live[m] && mm[m].go;
 
-      // Allocation, with the demanded request held in the same cycle
-      if (!mshr_valid && $urandom_range(99) < alloc_pct) begin
-        mshr_alloc = random_op(op_kind_e'($urandom_range(3)));
-        mshr_valid = 1'b1;
+      // Place the waiting deferred MSHR once its gap has passed
+      // The placement waits one cycle for a non-deferred allocation taken in this cycle,
+      // because both enter the set chain.
+      place_valid = 1'b0;
+      if (defer_mshr >= 0 && now >= place_due && !(mshr_valid && mshr_ready && !mshr_defer)) begin
+        place_valid = 1'b1;
+        place_mshr  = MSHR_W'(defer_mshr);
+        place_start = SLOT_W'(mm[defer_mshr].plan_start);
       end
+
+      // Move from random fills to operations of every kind
+      if (fills_only && retired >= target) begin
+        fills_only = 1'b0;
+        target = retired + TARGET_OPS;
+        $display("miss_engine: random operations of every kind until %0d have retired", target);
+      end
+
+      // Start the next directed case on an empty engine
+      if (directed && script.size() == 0 && !mshr_valid && defer_mshr < 0) begin
+        bit idle;
+        idle = free_count == FRB_ENTRIES;
+        for (int unsigned m = 0; m < MSHRS; m++) if (live[m] || kept[m]) idle = 1'b0;
+        if (idle && case_index == CASES) begin
+          directed = 1'b0;
+          fill_min = 4;
+          fill_max = 60;
+          error_pct = 3;
+          far_ready_pct = 70;
+          fills_only = 1'b1;
+          target = retired + FILL_OPS;
+          $display("miss_engine: random fills, most of them deferred, until %0d have retired",
+                   target);
+        end else if (idle) begin
+          load_case(case_index);
+          case_index++;
+          case_start = now;
+        end
+      end
+
+      // Allocation, with the demanded request held in the same cycle
+      if (!mshr_valid) begin
+        mshr_alloc_t op;
+        bit defer;
+        bit want;
+        want = 1'b0;
+        if (directed) begin
+          if (script.size() != 0 && now >= case_start + script[0].at) begin
+            op = script[0].op;
+            defer = script[0].defer;
+            want = 1'b1;
+          end
+        end else if (fills_only) begin
+          if ($urandom_range(99) < 2) begin
+            op = random_op(OP_FILL);
+            defer = $urandom_range(99) < 80;
+            want = 1'b1;
+          end
+        end else if ($urandom_range(99) < alloc_pct) begin
+          op = random_op(op_kind_e'($urandom_range(3)));
+          defer = op.kind == OP_FILL && $urandom_range(99) < 75;
+          want = 1'b1;
+        end
+        if (want && may_raise(op, defer)) begin
+          mshr_alloc = op;
+          mshr_defer = defer;
+          mshr_valid = 1'b1;
+          if (directed) begin
+            alloc_gap   = script[0].gap;
+            alloc_start = script[0].start < 0 ? $urandom_range(ROW_SLOTS - 1) : script[0].start;
+            void'(script.pop_front());
+          end else begin
+            // Weight the shortest and longest gaps
+            alloc_gap   = $urandom_range(4) == 0 ? 20 * $urandom_range(1) : $urandom_range(20);
+            alloc_start = $urandom_range(ROW_SLOTS - 1);
+          end
+          // Keep the placement start away from the allocation's, so a slot taken from the
+          // allocation is caught
+          if (alloc_start == int'(op.start)) alloc_start = (alloc_start + 1) % ROW_SLOTS;
+        end
+      end
+
       // A held request may wait several cycles for hold-queue space, and is sent as a hit
       // instead if its MSHR retires meanwhile
       hold_insert = 1'b0;
@@ -633,8 +890,13 @@ module tb;
           pend_left = $urandom_range(6, 1);
         end
       end
+      place_hold = 1'b0;
       if (hold_insert) begin
-      end else if (mshr_valid && mshr_ready && $urandom_range(99) < 70) begin
+      end else if (place_valid && $urandom_range(99) < 70) begin
+        hold_insert = 1'b1;
+        hold_insert_mshr = place_mshr;
+        place_hold = 1'b1;
+      end else if (mshr_valid && mshr_ready && !mshr_defer && $urandom_range(99) < 70) begin
         hold_insert = 1'b1;
         hold_insert_mshr = mshr_alloc_idx;
       end else if ($urandom_range(99) < 8) begin
@@ -652,7 +914,12 @@ module tb;
 
       // Name the line of the inserted request
       hold_insert_query = '0;
-      if (hold_insert && mshr_valid && mshr_ready && hold_insert_mshr == mshr_alloc_idx) begin
+      if (place_hold) begin
+        hold_insert_query = '{
+            sb: sb_of(mm[place_mshr].op.tag, mm[place_mshr].op.set),
+            line: mm[place_mshr].op.line
+        };
+      end else if (hold_insert && mshr_valid && mshr_ready && hold_insert_mshr == mshr_alloc_idx) begin
         hold_insert_query = '{sb: sb_of(mshr_alloc.tag, mshr_alloc.set), line: mshr_alloc.line};
       end else if (hold_insert && live[hold_insert_mshr]) begin
         hold_insert_query = pending_query(mm[hold_insert_mshr]);
@@ -702,15 +969,23 @@ module tb;
       end
 
       // Far side: ready, one fill return, credit count
-      far_rd_ready   = $urandom_range(99) < 70;
+      far_rd_ready   = $urandom_range(99) < far_ready_pct;
       far_fill_valid = 1'b0;
       for (int unsigned f = 0; f < FRB_ENTRIES; f++) begin
         if (!far_fill_valid && fill_pending[f] && fill_due[f] <= now) begin
           far_fill_valid = 1'b1;
-          far_fill.mshr = MSHR_W'(frb_mshr[f]);
-          far_fill.line = LINE_W'(frb_line[f]);
-          far_fill.frb = FRB_IDX_W'(f);
-          far_fill.error = $urandom_range(99) < 3;
+          far_fill.mshr  = MSHR_W'(frb_mshr[f]);
+          far_fill.line  = LINE_W'(frb_line[f]);
+          far_fill.frb   = FRB_IDX_W'(f);
+          far_fill.error = $urandom_range(99) < error_pct;
+          if (mm[frb_mshr[f]].deferred) begin
+            if (mm[frb_mshr[f]].placed) begin
+              late_fills++;
+            end else begin
+              early_fills++;
+              mm[frb_mshr[f]].early_fills++;
+            end
+          end
           frb_error[f] = far_fill.error;
           fill_pending[f] = 1'b0;
           if (far_fill.error) fill_errors++;
@@ -761,15 +1036,19 @@ module tb;
       #1;
 
       // Line reports follow the near writes one cycle later
-      check(place_valid == exp_place, $sformatf(
-            "line report %0d, expected %0d", place_valid, exp_place));
-      if (place_valid && exp_place) begin
-        check(32'(place_mshr) == exp_mshr && place_nb == exp_nb && 32'(place_line) == exp_line,
+      check(moved_valid == exp_place, $sformatf(
+            "line report %0d, expected %0d", moved_valid, exp_place));
+      if (moved_valid && live[moved_mshr]) begin
+        check(mm[moved_mshr].placed, $sformatf(
+              "line report of MSHR %0d before its placement", moved_mshr));
+      end
+      if (moved_valid && exp_place) begin
+        check(32'(moved_mshr) == exp_mshr && moved_nb == exp_nb && 32'(moved_line) == exp_line,
               $sformatf(
               "line report MSHR %0d nb %0d line %0d, expected MSHR %0d nb %0d line %0d",
-              place_mshr,
-              place_nb,
-              place_line,
+              moved_mshr,
+              moved_nb,
+              moved_line,
               exp_mshr,
               exp_nb,
               exp_line
@@ -918,6 +1197,9 @@ module tb;
                 ));
         end
         check(live[m] || op_ready[m], $sformatf("free MSHR %0d without op_ready", m));
+        if (live[m] && !mm[m].placed) begin
+          check(!op_ready[m], $sformatf("MSHR %0d raised op_ready before its placement", m));
+        end
       end
 
       // Retirement
@@ -928,6 +1210,7 @@ module tb;
             mshr_model x;
             x = mm[m];
             check(x.ready_seen && op_ready[m], $sformatf("MSHR %0d retired without op_ready", m));
+            check(x.placed, $sformatf("MSHR %0d retired before its placement", m));
             check(x.held == 0 && !(hold_insert && hold_insert_mshr == MSHR_W'(m)), $sformatf(
                   "MSHR %0d retired with %0d held", m, x.held));
             check(
@@ -970,6 +1253,7 @@ module tb;
         bit nb;
         nb = hold_insert_query.sb !=
             sb_of(mm[hold_insert_mshr].op.tag, mm[hold_insert_mshr].op.set);
+        if (!mm[hold_insert_mshr].placed) early_holds++;
         mm[hold_insert_mshr].held++;
         mm[hold_insert_mshr].held_keys.push_back(
             nb ? SB_LINES + hold_insert_query.line : hold_insert_query.line);
@@ -978,6 +1262,9 @@ module tb;
 
       // Far reads: order within an MSHR, oldest MSHR first, interlock, credits
       far_new = far_rd_valid && (!far_prev_valid || far_prev_accept);
+      if (far_rd_valid && live[far_rd.mshr] && !mm[far_rd.mshr].placed) begin
+        mm[far_rd.mshr].early_offers++;
+      end
       if (far_new) begin
         int unsigned m;
         m = far_rd.mshr;
@@ -1020,11 +1307,17 @@ module tb;
           if (x.far_lines.size() != 0) void'(x.far_lines.pop_front());
           f = $urandom_range(FRB_ENTRIES - 1);
           while (frb_busy[f]) f = (f + 1) % FRB_ENTRIES;
-          frb_busy[f] = 1'b1;
-          frb_mshr[f] = m;
-          frb_line[f] = far_rd.line;
+          frb_busy[f]  = 1'b1;
+          frb_mshr[f]  = m;
+          frb_line[f]  = far_rd.line;
           frb_token[f] = far_token(x.op.tag, x.op.set, far_rd.line);
-          fill_due[f] = now + $urandom_range(4, 60);
+          // Return some far data of a waiting deferred MSHR quickly, so that it is parked
+          if (!directed && x.deferred && !x.placed && $urandom_range(1)) begin
+            fill_due[f] = now + $urandom_range(12, 4);
+          end else begin
+            fill_due[f] = now + $urandom_range(fill_max, fill_min);
+          end
+          if (x.deferred && !x.placed) x.early_reads++;
           fill_pending[f] = 1'b1;
           free_count--;
           if (free_count < min_free) min_free = free_count;
@@ -1080,6 +1373,8 @@ module tb;
           end else begin
             check(near_req.buffer == NBUF_FRB && e < FRB_ENTRIES, "fill from a bad buffer");
             e = e % FRB_ENTRIES;
+            check(mm[frb_mshr[e]].placed, $sformatf(
+                  "fill of MSHR %0d written to the near side before its placement", frb_mshr[e]));
             check(frb_busy[e] && !fill_pending[e] && !free_pending[e] && frb_mshr[e] == owner,
                   $sformatf("fill from FRB entry %0d that is not ours", e));
             check(slot == x.fill_slot[frb_line[e]], $sformatf(
@@ -1098,17 +1393,88 @@ module tb;
         end
       end
 
-      // Accepted allocation
+      // Chain entry of a placement or a non-deferred allocation
       ins_taken = mshr_valid && mshr_ready;
+      begin
+        bit chain_due;
+        int unsigned chain_mshr;
+        int unsigned chain_of_set;
+        chain_due = place_valid || (ins_taken && !mshr_defer);
+        chain_mshr = place_valid ? place_mshr : mshr_alloc_idx;
+        chain_of_set = place_valid ? mm[place_mshr].op.set : mshr_alloc.set;
+        check(chain_alloc == chain_due, $sformatf(
+              "chain entry %0d, expected %0d", chain_alloc, chain_due));
+        if (chain_alloc && chain_due) begin
+          check(32'(chain_idx) == chain_mshr && 32'(chain_set) == chain_of_set, $sformatf(
+                "chain entry of MSHR %0d set %0d, expected MSHR %0d set %0d",
+                chain_idx,
+                chain_set,
+                chain_mshr,
+                chain_of_set
+                ));
+        end
+      end
+
+      // Placement
+      if (place_valid) begin
+        mshr_model x;
+        x = mm[place_mshr];
+        x.placed = 1'b1;
+        x.op.start = place_start;
+        for (int unsigned j = 0; j < SB_LINES; j++) x.fill_slot[j] = slot_of(x.op, j);
+        if (x.early_reads != 0) early_read_mshrs++;
+        if (directed) begin
+          $display(
+              "miss_engine: MSHR %0d placed at slot %0d after %0d cycles, %0d of %0d far reads and %0d fills before",
+              place_mshr, place_start, x.gap, x.early_reads, x.fills_total, x.early_fills);
+        end
+
+        // Expect far reads well before a late placement on a quiet engine
+        if (x.alone && x.gap >= 10 && x.op.fetch != '0) begin
+          quiet_places++;
+          check(x.early_offers != 0, $sformatf(
+                "MSHR %0d placed %0d cycles after allocation without a far read", place_mshr, x.gap
+                ));
+        end
+        defer_mshr = -1;
+      end
+
+      // Accepted allocation
       if (ins_taken) begin
         check(!live[mshr_alloc_idx], $sformatf("allocation into live MSHR %0d", mshr_alloc_idx));
-        check(chain_alloc && chain_idx == mshr_alloc_idx && chain_set == mshr_alloc.set,
-              "chain allocation does not match");
-        add_mshr(mshr_alloc_idx, mshr_alloc);
+        add_mshr(mshr_alloc_idx, mshr_alloc, mshr_defer);
         failed_lines[mshr_alloc_idx] = '0;
         if (hold_insert && hold_insert_mshr == mshr_alloc_idx) begin
           mm[mshr_alloc_idx].held++;
           mm[mshr_alloc_idx].held_keys.push_back(mshr_alloc.line);
+        end
+        if (mshr_defer) begin
+          mm[mshr_alloc_idx].gap = alloc_gap;
+          mm[mshr_alloc_idx].plan_start = alloc_start;
+          defer_mshr = mshr_alloc_idx;
+          place_due = now + 1 + alloc_gap;
+          deferrals++;
+          if (alloc_gap == 0) zero_gaps++;
+          if (alloc_gap == 20) full_gaps++;
+        end
+      end
+
+      // Chain order follows decision order within a set
+      if (chain_alloc) begin
+        check(live[chain_idx], $sformatf("chain entry of free MSHR %0d", chain_idx));
+        if (live[chain_idx]) begin
+          for (int unsigned o = 0; o < MSHRS; o++) begin
+            if (live[o] && mm[o].chained && mm[o].op.set == mm[chain_idx].op.set) begin
+              check(mm[o].seq < mm[chain_idx].seq, $sformatf(
+                    "MSHR %0d entered the chain of set %0d behind younger MSHR %0d",
+                    chain_idx,
+                    mm[chain_idx].op.set,
+                    o
+                    ));
+            end
+          end
+          mm[chain_idx].chained   = 1'b1;
+          mm[chain_idx].chain_seq = next_chain++;
         end
       end
       check(far_forward == 1'b0, "far_forward without forwarding");
@@ -1124,8 +1490,7 @@ module tb;
       end
     end
 
-    check(retired >= TARGET_OPS, $sformatf("only %0d operations retired in %0d cycles", retired, now
-          ));
+    check(retired >= target, $sformatf("only %0d operations retired in %0d cycles", retired, now));
     for (int unsigned k = 0; k < 4; k++) begin
       check(kind_count[k] > 50, $sformatf("too few operations of kind %0d", k));
     end
@@ -1138,6 +1503,22 @@ module tb;
           failed_hits
           ));
     check(wb_waits > 20, "too few MSHRs waited on a write-back group");
+    check(case_index == CASES, $sformatf("only %0d of %0d directed cases ran", case_index, CASES));
+    check(deferrals > 100 && zero_gaps > 5 && full_gaps > 5, $sformatf(
+          "too few deferred allocations: %0d, %0d placed at once, %0d after 20 cycles",
+          deferrals,
+          zero_gaps,
+          full_gaps
+          ));
+    check(quiet_places > 20, $sformatf("only %0d late placements on a quiet engine", quiet_places));
+    check(early_fills > 100 && late_fills > 100 && early_read_mshrs > 50 && early_holds > 20,
+          $sformatf(
+          "too little deferred traffic: %0d fills before and %0d after placement, %0d MSHRs read early, %0d early holds",
+          early_fills,
+          late_fills,
+          early_read_mshrs,
+          early_holds
+          ));
     check(places > 1000 && nb_places > 100 && shared_places > 100, $sformatf(
           "too few line reports: %0d lines, %0d neighbour lines, %0d on shared lines",
           places,
@@ -1164,6 +1545,15 @@ module tb;
         "miss_engine: %0d lines reported in place, %0d neighbour, %0d also moved by another MSHR",
         places, nb_places, shared_places);
     $display("miss_engine: %0d requests released before op_ready", early_releases);
+    $display(
+        "miss_engine: %0d deferred allocations, %0d placed in the next cycle, %0d after 20 cycles",
+        deferrals, zero_gaps, full_gaps);
+    $display(
+        "miss_engine: %0d fills returned before placement and %0d after, %0d MSHRs read before placement",
+        early_fills, late_fills, early_read_mshrs);
+    $display("miss_engine: %0d requests held on a deferred MSHR before its placement", early_holds);
+    $display("miss_engine: %0d late placements on a quiet engine checked for early far reads",
+             quiet_places);
     $display("miss_engine: %0d requests held on a placed line, %0d on a neighbour line",
              placed_inserts, nb_inserts);
     $display("%0d passed, %0d failed", passed, failed);

@@ -150,8 +150,6 @@ and a far latency of 150 cycles.
   in flight, because there is one placement entry. At most 16 requests (half the hold
   queue) attach to one placement, and a request to the demanded line itself never
   attaches, so it waits for the layout.
-- The miss engine's unit testbench does not drive deferred allocations (an MSHR taken at
-  stage 3 and placed later). They are exercised only by the top-level tests.
 - `plc_attach` synthesized alone (`syn/synth.sh` with `DESIGN_NAME=plc_attach`) has
   101,143 cells and a worst slack of +65.3 ps, on the path from its rotating pointer
   through the 160-entry pick to the far read buffer read enable. Inside the slice that
