@@ -438,12 +438,14 @@ run.
        answer wait while an older live group of the super-block exists. Every line-in-place
        report is checked against the move or fill that caused it, and at ``op_ready`` the
        reported lines must equal the lines the operation places. Deferred fills are placed
-       0 to 20 cycles after their allocation, in nine directed cases and among the random
-       fills, with far data returning before and after the placement. A deferred MSHR must
-       start its far reads before the placement, and it must not write a fill, report a
-       line, raise ``op_ready`` or retire before it. Each fill must land at the placement
-       start plus its offset, and the set chain entry is made at the placement, in
-       decision order with the other operations of the set
+       1 to 20 cycles after their allocation in nine directed cases, a phase of sparse
+       random fills and the random operations, with far data returning before and after
+       the placement. A deferred MSHR must not write a fill, report a line, raise
+       ``op_ready`` or retire before its placement, and each fill must land at the
+       placement start plus its offset. The set chain entry must come with the placement,
+       in decision order with the other operations of the set. On a quiet engine, a
+       deferred MSHR placed 11 or more cycles after its allocation must have offered a far
+       read by then
    * - ``hold_queue``
      - Release order and stability under random ``op_ready`` and a full pool, SLVERR
        releases of failed lines and full writes that end a failure, and per-line release by

@@ -199,7 +199,7 @@ module tb;
     bit placed;
     bit chained;
     longint unsigned chain_seq;
-    int unsigned gap;
+    int unsigned delay;
     int unsigned plan_start;
     bit alone;
     int unsigned early_reads;
@@ -277,16 +277,16 @@ module tb;
   int unsigned placed_inserts = 0;
   int unsigned nb_inserts = 0;
 
-  // Deferred allocations, of which one at a time waits for its placement
+  // Deferred allocations, one waiting at a time
   int defer_mshr = -1;
   longint unsigned place_due;
   bit place_hold;
-  int unsigned alloc_gap;
+  int unsigned alloc_delay;
   int unsigned alloc_start;
   longint unsigned next_chain = 0;
   int unsigned deferrals = 0;
-  int unsigned zero_gaps = 0;
-  int unsigned full_gaps = 0;
+  int unsigned next_places = 0;
+  int unsigned late_places = 0;
   int unsigned early_fills = 0;
   int unsigned late_fills = 0;
   int unsigned early_read_mshrs = 0;
@@ -298,7 +298,7 @@ module tb;
     int unsigned at;
     mshr_alloc_t op;
     bit defer;
-    int unsigned gap;
+    int unsigned delay;
     int start;
   } script_item_t;
 
@@ -518,8 +518,8 @@ module tb;
     return 1'b0;
   endfunction
 
-  // Whether an allocation may be raised beside the waiting placement. A placement uses the
-  // chain port, and no other decision of its set may come before it.
+  // Hold back allocations that clash with the waiting placement
+  // A placement takes the chain port, and no other decision of its set may come before it.
   function automatic bit may_raise(mshr_alloc_t op, bit defer);
     bit waiting;
     waiting = defer_mshr >= 0 && !place_valid;
@@ -551,12 +551,13 @@ module tb;
     return vec;
   endfunction
 
-  task automatic add_item(int unsigned at, mshr_alloc_t op, bit defer, int unsigned gap, int start);
+  task automatic add_item(int unsigned at, mshr_alloc_t op, bit defer, int unsigned delay,
+                          int start);
     script_item_t item;
     item.at = at;
     item.op = op;
     item.defer = defer;
-    item.gap = gap;
+    item.delay = delay;
     item.start = start;
     script.push_back(item);
   endtask
@@ -579,12 +580,12 @@ module tb;
         $display("miss_engine: case 1, placement in the next cycle, far data after it");
         fill_min = 30;
         fill_max = 60;
-        add_item(0, fill_of(1, 2, 20, random_lines(20), '1), 1'b1, 0, -1);
+        add_item(0, fill_of(1, 2, 20, random_lines(20), '1), 1'b1, 1, -1);
       end
       2: begin
         $display("miss_engine: case 2, far data on both sides of the placement");
-        fill_max = 40;
-        add_item(0, fill_of(2, 3, 40, line_range(30, 20), '1), 1'b1, 10, -1);
+        fill_max = 12;
+        add_item(0, fill_of(2, 3, 40, line_range(30, 20), '1), 1'b1, 14, -1);
       end
       3: begin
         $display("miss_engine: case 3, placement near the row end, so the fills wrap");
@@ -604,7 +605,7 @@ module tb;
         $display("miss_engine: case 5, deferred allocations in their previous placement's cycle");
         add_item(0, fill_of(0, 2, 5, random_lines(25), '1), 1'b1, 5, -1);
         add_item(1, fill_of(1, 3, 6, random_lines(25), '1), 1'b1, 3, -1);
-        add_item(2, fill_of(1, 4, 60, random_lines(25), '1), 1'b1, 0, -1);
+        add_item(2, fill_of(1, 4, 60, random_lines(25), '1), 1'b1, 1, -1);
       end
       6: begin
         $display("miss_engine: case 6, deferred full write with nothing to fetch");
@@ -788,7 +789,7 @@ module tb;
       end
       for (int unsigned m = 0; m < MSHRS; m++) chain_go[m] = live[m] && mm[m].go;
 
-      // Place the waiting deferred MSHR once its gap has passed
+      // Place the waiting deferred MSHR once its delay has passed
       // The placement waits one cycle for a non-deferred allocation taken in this cycle,
       // because both enter the set chain.
       place_valid = 1'b0;
@@ -855,16 +856,17 @@ module tb;
           mshr_defer = defer;
           mshr_valid = 1'b1;
           if (directed) begin
-            alloc_gap   = script[0].gap;
+            alloc_delay = script[0].delay;
             alloc_start = script[0].start < 0 ? $urandom_range(ROW_SLOTS - 1) : script[0].start;
             void'(script.pop_front());
           end else begin
-            // Weight the shortest and longest gaps
-            alloc_gap   = $urandom_range(4) == 0 ? 20 * $urandom_range(1) : $urandom_range(20);
+            // Weight the shortest and longest delays
+            alloc_delay = $urandom_range(4) == 0 ? 1 + 19 * $urandom_range(1) :
+                $urandom_range(20, 1);
             alloc_start = $urandom_range(ROW_SLOTS - 1);
           end
-          // Keep the placement start away from the allocation's, so a slot taken from the
-          // allocation is caught
+          // Move the placement start off the allocation's start, to catch a fill slot taken
+          // from the allocation
           if (alloc_start == int'(op.start)) alloc_start = (alloc_start + 1) % ROW_SLOTS;
         end
       end
@@ -1311,7 +1313,7 @@ module tb;
           frb_mshr[f]  = m;
           frb_line[f]  = far_rd.line;
           frb_token[f] = far_token(x.op.tag, x.op.set, far_rd.line);
-          // Return some far data of a waiting deferred MSHR quickly, so that it is parked
+          // Return half the far data of a waiting deferred MSHR early, to keep the parking busy
           if (!directed && x.deferred && !x.placed && $urandom_range(1)) begin
             fill_due[f] = now + $urandom_range(12, 4);
           end else begin
@@ -1393,7 +1395,7 @@ module tb;
         end
       end
 
-      // Chain entry of a placement or a non-deferred allocation
+      // Check the chain entry
       ins_taken = mshr_valid && mshr_ready;
       begin
         bit chain_due;
@@ -1415,7 +1417,7 @@ module tb;
         end
       end
 
-      // Placement
+      // Take the placement
       if (place_valid) begin
         mshr_model x;
         x = mm[place_mshr];
@@ -1425,16 +1427,17 @@ module tb;
         if (x.early_reads != 0) early_read_mshrs++;
         if (directed) begin
           $display(
-              "miss_engine: MSHR %0d placed at slot %0d after %0d cycles, %0d of %0d far reads and %0d fills before",
-              place_mshr, place_start, x.gap, x.early_reads, x.fills_total, x.early_fills);
+              "miss_engine: MSHR %0d placed at slot %0d with delay %0d, %0d of %0d far reads and %0d fills before",
+              place_mshr, place_start, x.delay, x.early_reads, x.fills_total, x.early_fills);
         end
 
         // Expect far reads well before a late placement on a quiet engine
-        if (x.alone && x.gap >= 10 && x.op.fetch != '0) begin
+        if (x.alone && x.delay >= 11 && x.op.fetch != '0) begin
           quiet_places++;
-          check(x.early_offers != 0, $sformatf(
-                "MSHR %0d placed %0d cycles after allocation without a far read", place_mshr, x.gap
-                ));
+          check(
+              x.early_offers != 0, $sformatf(
+              "MSHR %0d placed %0d cycles after allocation without a far read", place_mshr, x.delay
+              ));
         end
         defer_mshr = -1;
       end
@@ -1449,17 +1452,17 @@ module tb;
           mm[mshr_alloc_idx].held_keys.push_back(mshr_alloc.line);
         end
         if (mshr_defer) begin
-          mm[mshr_alloc_idx].gap = alloc_gap;
+          mm[mshr_alloc_idx].delay = alloc_delay;
           mm[mshr_alloc_idx].plan_start = alloc_start;
           defer_mshr = mshr_alloc_idx;
-          place_due = now + 1 + alloc_gap;
+          place_due = now + alloc_delay;
           deferrals++;
-          if (alloc_gap == 0) zero_gaps++;
-          if (alloc_gap == 20) full_gaps++;
+          if (alloc_delay == 1) next_places++;
+          if (alloc_delay == 20) late_places++;
         end
       end
 
-      // Chain order follows decision order within a set
+      // Check chain order within the set
       if (chain_alloc) begin
         check(live[chain_idx], $sformatf("chain entry of free MSHR %0d", chain_idx));
         if (live[chain_idx]) begin
@@ -1504,11 +1507,11 @@ module tb;
           ));
     check(wb_waits > 20, "too few MSHRs waited on a write-back group");
     check(case_index == CASES, $sformatf("only %0d of %0d directed cases ran", case_index, CASES));
-    check(deferrals > 100 && zero_gaps > 5 && full_gaps > 5, $sformatf(
-          "too few deferred allocations: %0d, %0d placed at once, %0d after 20 cycles",
+    check(deferrals > 100 && next_places > 5 && late_places > 5, $sformatf(
+          "too few deferred allocations: %0d, %0d placed in the next cycle, %0d after 20 cycles",
           deferrals,
-          zero_gaps,
-          full_gaps
+          next_places,
+          late_places
           ));
     check(quiet_places > 20, $sformatf("only %0d late placements on a quiet engine", quiet_places));
     check(early_fills > 100 && late_fills > 100 && early_read_mshrs > 50 && early_holds > 20,
@@ -1547,7 +1550,7 @@ module tb;
     $display("miss_engine: %0d requests released before op_ready", early_releases);
     $display(
         "miss_engine: %0d deferred allocations, %0d placed in the next cycle, %0d after 20 cycles",
-        deferrals, zero_gaps, full_gaps);
+        deferrals, next_places, late_places);
     $display(
         "miss_engine: %0d fills returned before placement and %0d after, %0d MSHRs read before placement",
         early_fills, late_fills, early_read_mshrs);
