@@ -437,8 +437,15 @@ run.
        repair records, repair steps and failed-line answers, and far read look-ups that
        answer wait while an older live group of the super-block exists. Every line-in-place
        report is checked against the move or fill that caused it, and at ``op_ready`` the
-       reported lines must equal the lines the operation places. Deferred allocations are
-       not driven by this bench
+       reported lines must equal the lines the operation places. Deferred fills are placed
+       1 to 20 cycles after their allocation in nine directed cases, a phase of sparse
+       random fills and the random operations, with far data returning before and after
+       the placement. A deferred MSHR must not write a fill, report a line, raise
+       ``op_ready`` or retire before its placement, and each fill must land at the
+       placement start plus its offset. The set chain entry must come with the placement,
+       in decision order with the other operations of the set. On a quiet engine, a
+       deferred MSHR placed 11 or more cycles after its allocation must have offered a far
+       read by then
    * - ``hold_queue``
      - Release order and stability under random ``op_ready`` and a full pool, SLVERR
        releases of failed lines and full writes that end a failure, and per-line release by
