@@ -138,10 +138,11 @@ below are the ones the units rely on.
    predictor in acceptance order and never reorders two entries.
 #. A super-block miss is decided in two steps, described under Super-block miss
    placement. Stage 3 allocates its MSHR in the miss's own cycle, and the placement
-   finishes off the pipeline. A block miss, maintenance step or repair step stalls the
-   whole pipeline until its new layout is written. A stall for a resource (MSHR,
-   placement entry, update record, victim group, hold queue or near queue) also stalls
-   the whole pipeline. Hits never stall it.
+   finishes off the pipeline. A block miss, maintenance step or repair step leaves stage 3
+   for the decision entry, described under One-step decisions, and holds only its own
+   set until its new layout is written. A stall for a resource (MSHR, placement or
+   decision entry, update record, victim group, hold queue or near queue) stalls the
+   whole pipeline. Hits never stall it.
 #. A request to a set whose layout is still to be written waits in stage 2, and the
    pipeline behind it waits too. The stage 3 CAM lookup of a younger request therefore
    comes at least one cycle after the MSHR allocation of an older decision and always
@@ -269,10 +270,33 @@ operations, which drain without the placement, so its demanded request always fi
 room.
 
 Every other request to the set waits in stage 2 until the layout is written, and then
-takes it through the forward. Requests to other sets pass. Block misses, maintenance
-steps and repair steps are decided in one step in stage 3 as before. They wait for a
-placement in flight, so that traces, set chain entries and hold inserts stay in
-decision order.
+takes it through the forward. Requests to other sets pass.
+
+One-step decisions
+==================
+
+Block misses, maintenance steps and repair steps are decided in one step by
+``plc_tag_decide``. The request leaves stage 3 for the decision entry once no
+placement or older decision is in flight and stage 4 is empty or moving on. At that
+point it takes its order number, captures the thresholds, and reserves its predictor
+update record. The decision then asks the block-miss selector (3 cycles) or builds the
+maintenance or repair layout (1 cycle), and hands the MSHR, the victim group and the held
+request together when every receiver is ready. In that cycle it writes the tag bank,
+fills its update record and emits the trace, and the next decision can leave stage 3 in
+the same cycle.
+
+While the decision is in flight its set is held like a placement's. A younger request
+to the set waits in stage 2 and takes the new layout through the forward, and requests
+to other sets pass, hits included. The stage 4 condition keeps an older hit's near
+access to the set ahead of the decision's near operations. A hit waits one cycle when
+the decision writes the hit's bank, and it stays out of stage 4 while the decision waits
+for the hold output that stage 4 has.
+
+The placement entry and the decision entry are never busy together. A super-block miss
+waits in stage 3 while a decision is in flight, and a decision waits while a placement
+is, so MSHR allocations, set chain entries, hold inserts and traces stay in decision
+order. Two structural decisions in a row therefore still stop stage 3 for the second
+one until the first has handed its layout.
 
 Near port batching
 ===========
@@ -563,7 +587,7 @@ A tag write goes straight to its bank unless stage 1 reads that bank in the same
 It is then placed in the bank's two-entry write buffer, which forwards it to later reads.
 A read of a bank is refused while the buffer could not take its own write and those of
 the requests of that bank already between their read and their write (stages 2 and 3
-and the placement in flight).
+and the placement or decision in flight).
 Such a refusal costs one cycle and is rare on spread traffic. A request that attaches to
 a placement writes no tag, so it is not counted once stage 2 finds it attaching. It
 leaves the count only in the cycle it moves to stage 3, and that is the only cycle in
@@ -581,7 +605,8 @@ eight-entry queue and are written strictly in the order they arrive. The tag pip
 hands them to the predictor one per cycle from its own queue of four records
 (``plc_tag_updates``), each record with the victims of a decision first and its early
 update last. A super-block miss reserves its record at allocation, and the placement
-fills it. The queue stops at a reserved record until it is filled, so updates decided
+fills it. A one-step decision reserves its record when it leaves stage 3 and fills it
+when it hands its layout. The queue stops at a reserved record until it is filled, so updates decided
 after the allocation queue behind it without stalling stage 3.
 
 The table has two ports, where one would hold the bits, because a one-port table takes

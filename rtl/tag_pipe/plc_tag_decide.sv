@@ -11,7 +11,8 @@ module plc_tag_decide
     input  logic          [ ADDR_W-1:0]      maint_lo_i,
     input  logic          [ ADDR_W-1:0]      maint_hi_i,
     input  logic          [        2:0][7:0] thresh_i,
-    // request waiting in S3
+    input  logic          [             31:0] order_i,
+    // request handed by S3
     input  logic                             start_i,
     input  pipe_req_t                        req_i,
     input  tag_set_t                         set_i,
@@ -23,7 +24,10 @@ module plc_tag_decide
     output bm_req_t                          bm_req_o,
     input  logic                             bm_valid_i,
     input  bm_result_t                       bm_result_i,
-    // finished layout, handed by S3
+    // decision in flight
+    output logic                             busy_o,
+    output pipe_req_t                        req_o,
+    // finished layout
     output logic                             done_o,
     input  logic                             finish_i,
     output tag_set_t                         set_o,
@@ -49,12 +53,12 @@ module plc_tag_decide
   typedef logic [TAGS-1:0][COUNT_W-1:0] size_vec_t;
 
   state_e state_q, state_d;
+  logic accept;
 
   // Captured request and set
-  // Marker and debug payload fields are never decided here.
-  /* verilator lint_off UNUSEDSIGNAL */
   pipe_req_t req_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0][7:0] thresh_q;
+  logic [31:0] order_q;
   tag_set_t set_q;
   logic [WAY_W-1:0] way_q;
   logic [1:0] kind_q;  // 1 block miss, 2 maintenance, 3 repair
@@ -97,9 +101,12 @@ module plc_tag_decide
     else kind_now = 2'd1;
   end
 
+  // Take the next request in the cycle the previous layout is handed
+  assign accept = start_i && (state_q == IDLE || (state_q == DONE && finish_i));
+
   // Request to the block-miss selector
   always_comb begin
-    bm_valid_o   = state_q == IDLE && start_i && kind_now == 2'd1;
+    bm_valid_o   = accept && kind_now == 2'd1;
     bm_req_o.way = way_i;
     for (int i = 0; i < TAGS; i++) begin
       bm_req_o.valid[i] = set_i.way[i].valid;
@@ -117,7 +124,9 @@ module plc_tag_decide
       end
       SELECT: if (bm_valid_i) state_d = DONE;
       BUILD: state_d = DONE;
-      DONE: if (finish_i) state_d = IDLE;
+      DONE: begin
+        if (finish_i) state_d = !start_i ? IDLE : kind_now[1] ? BUILD : SELECT;
+      end
       default: state_d = IDLE;
     endcase
   end
@@ -128,8 +137,10 @@ module plc_tag_decide
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == IDLE && start_i) begin
+    if (accept) begin
       req_q      <= req_i;
+      thresh_q   <= thresh_i;
+      order_q    <= order_i;
       set_q      <= set_i;
       way_q      <= way_i;
       kind_q     <= kind_now;
@@ -138,6 +149,13 @@ module plc_tag_decide
       before_q   <= before_now;
       in_range_q <= in_range_now;
     end
+  end
+
+  // Ways valid in the captured set
+  logic [TAGS-1:0] held_valid;
+
+  always_comb begin
+    for (int i = 0; i < TAGS; i++) held_valid[i] = set_q.way[i].valid;
   end
 
   // Failed lines of a repair that no full write replaced are never written back
@@ -227,7 +245,7 @@ module plc_tag_decide
     // Check the early update
     owner_present_new = present_of(set_new.way[owner].state);
     owner_used = count_of(used_of(set_new.way[owner].state));
-    owner_level = level_for(owner_used, thresh_i);
+    owner_level = level_for(owner_used, thresh_q);
     if (!kind_q[1] && owner_level > set_new.way[owner].level) begin
       set_new.way[owner].level = owner_level;
     end
@@ -310,6 +328,7 @@ module plc_tag_decide
 
     // Trace and counters
     trace_new = '0;
+    trace_new.order = order_q;
     trace_new.set = req_q.set;
     trace_new.evict_mask = listed;
     trace_new.evict_tag = listed_tag;
@@ -382,6 +401,8 @@ module plc_tag_decide
     end
   end
 
+  assign busy_o         = state_q != IDLE;
+  assign req_o          = req_q;
   assign done_o         = state_q == DONE;
   assign set_o          = set_out_q;
   assign mshr_needed_o  = mshr_needed_q;
@@ -397,8 +418,9 @@ module plc_tag_decide
 
   `PLC_ASSERT(a_finish_when_done, finish_i |-> state_q == DONE)
   `PLC_ASSERT(a_no_stray_bm, bm_valid_i |-> state_q == SELECT && kind_q == 2'd1)
-  `PLC_ASSERT(a_evict_valid, layout_en |-> (evict & ~bm_req_o.valid) == '0)
+  `PLC_ASSERT(a_evict_valid, layout_en |-> (evict & ~held_valid) == '0)
   `PLC_ASSERT(a_resident_miss,
-              start_i && req_i.kind != REQ_MAINT && req_i.kind != REQ_REPAIR |-> resident_i)
+              accept && req_i.kind != REQ_MAINT && req_i.kind != REQ_REPAIR |-> resident_i)
+  `PLC_ASSERT(a_start_taken, start_i |-> accept)
 
 endmodule

@@ -147,11 +147,12 @@ module plc_tag_pipe
   logic s3_free;
   logic s4_free;
   logic s4_fire;
-  logic dec_base;
+  logic dec_start;
+  logic dec_busy;
   logic dec_done;
   logic s3_writes;
   logic s3_bank_write;
-  tag_set_t s3_set_out;
+  tag_set_t s3_hit_out;
 
   // Allocation and placement
   logic s3_alloc;
@@ -166,6 +167,13 @@ module plc_tag_pipe
   logic [SLOT_W-1:0] start_slot;
   tag_set_t place_layout;
   tag_set_t place_set;
+
+  // Layout written off the main path, by the placement or by a one-step decision
+  logic off_busy;
+  logic off_open;
+  logic off_finish;
+  logic [SET_W-1:0] off_set_idx;
+  tag_set_t off_set;
 
   // Banks
   logic [BANKS-1:0] bank_rd_en;
@@ -195,9 +203,9 @@ module plc_tag_pipe
     assign bank_inflight[b] =
         2'(s2_valid_q && s2_writes && s2_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
         2'(s3_valid_q && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
-        2'(place_busy && place_set_idx[BANK_W-1:0] == BANK_W'(b));
+        2'(off_busy && off_set_idx[BANK_W-1:0] == BANK_W'(b));
     assign bank_rd_en[b] = s1_fire && s1_read && pipe_req_i.set[BANK_W-1:0] == BANK_W'(b);
-    assign bank_place_wr[b] = place_finish && place_set_idx[BANK_W-1:0] == BANK_W'(b);
+    assign bank_place_wr[b] = off_finish && off_set_idx[BANK_W-1:0] == BANK_W'(b);
     assign bank_wr_en[b] = bank_place_wr[b] ||
         (s3_fin && s3_bank_write && s3_req_q.set[BANK_W-1:0] == BANK_W'(b));
 
@@ -210,9 +218,9 @@ module plc_tag_pipe
         .rd_index_i(pipe_req_i.set[SET_W-1:BANK_W]),
         .rd_data_o(bank_rd_data[b]),
         .wr_en_i(bank_wr_en[b]),
-        .wr_index_i  (bank_place_wr[b] ? place_set_idx[SET_W-1:BANK_W] :
+        .wr_index_i  (bank_place_wr[b] ? off_set_idx[SET_W-1:BANK_W] :
                                          s3_req_q.set[SET_W-1:BANK_W]),
-        .wr_data_i(bank_place_wr[b] ? place_set : s3_set_out),
+        .wr_data_i(bank_place_wr[b] ? off_set : s3_hit_out),
         .fwd_index_i(s2_req_q.set[SET_W-1:BANK_W]),
         .fwd_hit_o(bank_fwd_hit[b]),
         .fwd_data_o(bank_fwd_data[b]),
@@ -223,17 +231,16 @@ module plc_tag_pipe
 
   // S2 set with forwarding
   logic s3_fwd;
-  logic place_fwd;
+  logic off_fwd;
   tag_set_t s2_set;
 
-  assign s3_fwd = s3_valid_q && (s3_hit_q || (s3_struct_q && !s3_miss_q && dec_done)) &&
-      s3_req_q.set == s2_req_q.set;
-  assign place_fwd = place_finish && place_set_idx == s2_req_q.set;
+  assign s3_fwd = s3_valid_q && s3_hit_q && s3_req_q.set == s2_req_q.set;
+  assign off_fwd = off_finish && off_set_idx == s2_req_q.set;
 
   always_comb begin
     s2_set = s2_fresh_q ? bank_rd_data[s2_req_q.set[BANK_W-1:0]] : s2_data_q;
-    if (s3_fwd) s2_set = s3_set_out;
-    else if (place_fwd) s2_set = place_set;
+    if (s3_fwd) s2_set = s3_hit_out;
+    else if (off_fwd) s2_set = off_set;
     else if (bank_fwd_hit[s2_req_q.set[BANK_W-1:0]])
       s2_set = bank_fwd_data[s2_req_q.set[BANK_W-1:0]];
   end
@@ -306,11 +313,11 @@ module plc_tag_pipe
     place_set.way[place_owner].level = attach_level;
   end
 
-  // Keep a request of a set with a layout still to come in S2, where the placement write
+  // Keep a request of a set with a layout still to come in S2, where the layout write
   // reaches it through the forward. In S3 it would carry a stale set.
   assign s2_wait = s2_reads && !s2_attach &&
-      ((s3_valid_q && s3_miss_q && s3_req_q.set == s2_req_q.set) ||
-       (place_busy && !place_finish && place_set_idx == s2_req_q.set));
+      ((s3_valid_q && s3_struct_q && s3_req_q.set == s2_req_q.set) ||
+       (off_open && off_set_idx == s2_req_q.set));
   assign s2_free = !s2_valid_q || s2_fire;
   assign s2_fire = s2_valid_q && s3_free && !s2_wait;
 
@@ -335,7 +342,6 @@ module plc_tag_pipe
   logic s3_early;
   logic [SLOT_W-1:0] s3_slot;
   near_req_t s3_near;
-  tag_set_t s3_hit_out;
 
   always_comb begin
     below_line = line_vec_t'((SB_LINES'(1) << s3_req_q.line) - SB_LINES'(1));
@@ -376,7 +382,7 @@ module plc_tag_pipe
       .rst_ni        (rst_ni),
       .default_fp_i  (cfg_q.default_fp),
       .drained_i     (upd_drained),
-      .queued_i      (upd_push_any || s3_alloc),
+      .queued_i      (upd_push_any || s3_alloc || dec_start),
       .s2_fire_i     (s2_fire),
       .s2_miss_i     (s2_access && !s2_resident && !s2_attach),
       .s2_hint_i     (s2_req_q.hint),
@@ -398,7 +404,8 @@ module plc_tag_pipe
   logic s3_alloc_base;
   mshr_alloc_t miss_op;
 
-  assign s3_alloc_base = s3_valid_q && s3_miss_q && s3_fp_ready && !place_busy && upd_space;
+  assign s3_alloc_base = s3_valid_q && s3_miss_q && s3_fp_ready && !place_busy && !dec_busy &&
+      upd_space;
   assign s3_alloc = s3_alloc_base && mshr_ready_i;
 
   always_comb begin
@@ -475,6 +482,11 @@ module plc_tag_pipe
 
   // Decide block misses, maintenance and repair steps in one step
   logic dec_finish;
+  // Only the set, kind and repair fields of the request in flight are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  pipe_req_t dec_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [UPD_REC_W-1:0] dec_record_q;
   tag_set_t dec_set;
   logic dec_mshr_needed;
   logic dec_group_needed;
@@ -494,7 +506,8 @@ module plc_tag_pipe
       .maint_lo_i    (maint_lo_i),
       .maint_hi_i    (maint_hi_i),
       .thresh_i      (cfg_q.thresh),
-      .start_i       (s3_valid_q && s3_struct_q && !s3_miss_q && !dec_done),
+      .order_i       (order_q),
+      .start_i       (dec_start),
       .req_i         (s3_req_q),
       .set_i         (s3_set_q),
       .resident_i    (s3_resident_q),
@@ -504,6 +517,8 @@ module plc_tag_pipe
       .bm_req_o      (bm_req_o),
       .bm_valid_i    (bm_valid_i),
       .bm_result_i   (bm_result_i),
+      .busy_o        (dec_busy),
+      .req_o         (dec_req),
       .done_o        (dec_done),
       .finish_i      (dec_finish),
       .set_o         (dec_set),
@@ -520,42 +535,60 @@ module plc_tag_pipe
   );
 
   // Hand-off of a decision
+  logic dec_free;
   logic dec_mshr_ok;
   logic dec_group_ok;
   logic dec_hold_ok;
 
-  // A one-step decision waits for the placement in flight, so that traces, set chain
-  // entries and the hold output stay in decision order.
-  assign dec_base = s3_valid_q && s3_struct_q && !s3_miss_q && dec_done && !s4_valid_q &&
-      upd_space && !place_busy;
+  // A one-step decision leaves S3 once the placement in flight is done, so that traces,
+  // set chain entries and the hold output stay in decision order. It also waits until no
+  // older request is left in S4, so that an older hit's near access to the set goes out
+  // ahead of the decision's own near operations.
+  assign dec_free = !dec_busy || dec_finish;
+  assign dec_start = s3_valid_q && s3_struct_q && !s3_miss_q && dec_free && !place_busy &&
+      upd_space && s4_free;
   assign dec_mshr_ok = !dec_mshr_needed || mshr_ready_i;
   assign dec_group_ok = !dec_group_needed || group_ready_i;
-  assign dec_hold_ok = !dec_hold_needed || hold_ready_i;
+  assign dec_hold_ok = !dec_hold_needed || (hold_ready_i && !s4_holding);
   // Raise the three hand-offs only together, once every receiver is ready, so none of them
   // is ever left waiting on a withdrawn decision. No receiver's ready depends on its valid.
-  assign dec_finish = dec_base && dec_mshr_ok && dec_group_ok && dec_hold_ok;
+  assign dec_finish = dec_done && dec_mshr_ok && dec_group_ok && dec_hold_ok;
   assign mshr_valid_o = s3_alloc || (dec_finish && dec_mshr_needed);
-  assign mshr_alloc_o = s3_miss_q ? miss_op : dec_mshr;
-  assign mshr_defer_o = s3_miss_q;
+  assign mshr_alloc_o = dec_busy ? dec_mshr : miss_op;
+  assign mshr_defer_o = !dec_busy;
   assign group_valid_o = (place_finish && place_group_needed) || (dec_finish && dec_group_needed);
   assign group_o = place_busy ? place_group : dec_group;
 
+  always_ff @(posedge clk_i) begin
+    if (dec_start) dec_record_q <= upd_reserve_idx;
+  end
+
+  // Off-path layout write
+  assign off_busy = place_busy || dec_busy;
+  assign off_finish = place_finish || dec_finish;
+  assign off_open = off_busy && !off_finish;
+  assign off_set_idx = place_busy ? place_set_idx : dec_req.set;
+  assign off_set = place_busy ? place_set : dec_set;
+
   // S3 completion
-  // A hit waits while the placement writes its bank, and it stays out of S4 while the
-  // placement waits for the hold output.
+  // A hit waits while an off-path layout writes its bank. It stays out of S4 while the
+  // placement waits for the hold output, and while a decision waits for the hold output
+  // that S4 has.
   logic hit_blocked;
 
-  assign hit_blocked = place_ready &&
-      (!place_finish || place_set_idx[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0]);
+  assign hit_blocked =
+      (place_ready && (!place_finish ||
+                       place_set_idx[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0])) ||
+      (dec_finish && dec_req.set[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0]) ||
+      (dec_done && !dec_finish && dec_hold_needed && s4_holding);
   assign s3_writes = s3_hit_q || s3_struct_q;
-  assign s3_bank_write = s3_hit_q || (s3_struct_q && !s3_miss_q);
-  assign s3_set_out = s3_struct_q ? dec_set : s3_hit_out;
+  assign s3_bank_write = s3_hit_q;
 
   always_comb begin
     if (s3_hit_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_early) && !hit_blocked;
     else if (s3_attach_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_attach_early);
     else if (s3_miss_q) s3_fin = s3_alloc;
-    else if (s3_struct_q) s3_fin = dec_finish;
+    else if (s3_struct_q) s3_fin = dec_start;
     else s3_fin = s3_valid_q;
   end
 
@@ -627,7 +660,7 @@ module plc_tag_pipe
     if (place_ready && !s4_holding) begin
       hold_valid_o = place_finish;
       hold_req_o   = place_hold;
-    end else if (!s4_valid_q) begin
+    end else if (dec_done && !s4_holding) begin
       hold_valid_o = dec_finish && dec_hold_needed;
       hold_req_o = dec_hold;
       hold_req_o.mshr = mshr_alloc_idx_i;
@@ -672,23 +705,20 @@ module plc_tag_pipe
   // Full writes end line failures, and repair steps free their records
   assign full_valid_o = s3_fin && s3_req_q.kind == REQ_WRITE && s3_req_q.full;
   assign full_o = '{sb: {s3_req_q.tag, s3_req_q.set}, line: s3_req_q.line};
-  assign repair_done_o = s3_fin && s3_req_q.kind == REQ_REPAIR;
-  assign repair_done_idx_o = s3_req_q.record;
+  assign repair_done_o = dec_finish && dec_req.kind == REQ_REPAIR;
+  assign repair_done_idx_o = dec_req.record;
 
   // Predictor updates
-  // A super-block miss reserves its record at allocation, and the placement fills it.
+  // Every structural decision reserves its record when it leaves S3, and the placement
+  // or the decision fills it.
   always_comb begin
     upd_push = s3_fin && (s3_bank_write || s3_attach_q);
-    upd_push_valid = dec_batch_valid;
-    upd_push_update = dec_batch;
-    if (!s3_struct_q) begin
-      upd_push_valid = '0;
-      upd_push_valid[TAGS] = s3_early;
-      upd_push_update[TAGS].key = s3_set_q.way[s3_way_q].key;
-      upd_push_update[TAGS].used = '0;
-      for (int j = 0; j < SB_LINES; j++) begin
-        upd_push_update[TAGS].used[j] = s3_set_q.way[s3_way_q].state[j][1];
-      end
+    upd_push_valid = '0;
+    upd_push_valid[TAGS] = s3_early;
+    upd_push_update = '0;
+    upd_push_update[TAGS].key = s3_set_q.way[s3_way_q].key;
+    for (int j = 0; j < SB_LINES; j++) begin
+      upd_push_update[TAGS].used[j] = s3_set_q.way[s3_way_q].state[j][1];
     end
     if (s3_attach_q) begin
       upd_push_valid[TAGS]  = s3_attach_early;
@@ -706,12 +736,12 @@ module plc_tag_pipe
       .push_i        (upd_push),
       .push_valid_i  (upd_push_valid),
       .push_update_i (upd_push_update),
-      .reserve_i     (s3_alloc),
+      .reserve_i     (s3_alloc || dec_start),
       .reserve_idx_o (upd_reserve_idx),
-      .fill_i        (place_fill),
-      .fill_idx_i    (place_record),
-      .fill_valid_i  (place_batch_valid),
-      .fill_update_i (place_batch),
+      .fill_i        (place_fill || dec_finish),
+      .fill_idx_i    (dec_finish ? dec_record_q : place_record),
+      .fill_valid_i  (dec_finish ? dec_batch_valid : place_batch_valid),
+      .fill_update_i (dec_finish ? dec_batch : place_batch),
       .space_o       (upd_space),
       .drained_o     (upd_drained),
       .update_valid_o(pred_update_valid_o),
@@ -738,7 +768,7 @@ module plc_tag_pipe
       events_q      <= events_d;
       trace_valid_q <= place_finish || dec_finish;
       dbg_valid_q   <= s3_fin && s3_req_q.kind == REQ_DEBUG;
-      maint_last_q  <= s3_fin && s3_req_q.kind == REQ_MAINT && s3_req_q.maint_last;
+      maint_last_q  <= dec_finish && dec_req.kind == REQ_MAINT && dec_req.maint_last;
     end
   end
 
@@ -753,8 +783,7 @@ module plc_tag_pipe
     if (place_finish) begin
       trace_q <= place_trace;
     end else if (dec_finish) begin
-      trace_q       <= dec_trace;
-      trace_q.order <= order_q;
+      trace_q <= dec_trace;
     end
     if (s3_fin && s3_req_q.kind == REQ_DEBUG) begin
       dbg_data_q.entry <= s3_set_q.way[s3_req_q.dbg_way];
@@ -778,7 +807,8 @@ module plc_tag_pipe
   `PLC_ASSERT(a_attach_held, s3_valid_q && s3_attach_q |-> cam_result_i.hit)
   `PLC_ASSERT(a_attach_not_resident, s2_attach |-> !s2_resident)
   `PLC_ASSERT(a_one_class, s3_valid_q |-> !(s3_hit_q && s3_struct_q))
-  `PLC_ASSERT(a_ranks_unique, s3_fin && s3_bank_write |-> ranks_ok(s3_set_out))
+  `PLC_ASSERT(a_ranks_unique, s3_fin && s3_bank_write |-> ranks_ok(s3_hit_out))
+  `PLC_ASSERT(a_dec_ranks_unique, dec_finish |-> ranks_ok(dec_set))
   `PLC_ASSERT(a_place_ranks_unique, place_finish |-> ranks_ok(place_set))
   `PLC_ASSERT(a_single_tag_match, s2_valid_q && s2_access |-> $onehot0(s2_match))
   `PLC_ASSERT(a_no_accept_in_init, init_busy_q |-> !pipe_ready_o)
@@ -787,5 +817,9 @@ module plc_tag_pipe
   `PLC_ASSERT(a_place_not_with_decision, !(place_busy && dec_finish))
   `PLC_ASSERT(a_place_set_held,
               place_busy && s3_valid_q && s3_writes |-> s3_req_q.set != place_set_idx)
+  `PLC_ASSERT(a_dec_set_held,
+              dec_busy && s3_valid_q && s3_writes |-> s3_req_q.set != dec_req.set)
+  `PLC_ASSERT(a_dec_not_with_alloc, !(dec_busy && s3_alloc))
+  `PLC_ASSERT(a_dec_start_alone, !(dec_start && place_busy))
 
 endmodule
