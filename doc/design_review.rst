@@ -176,7 +176,9 @@ that changes the architecture is reviewed the same way and adds rows here.
      - Far read target missed
      - Partly handled. A super-block miss is allocated at stage 3 in its own cycle, and a
        placement unit finishes its layout while requests to its footprint lines attach
-       and requests to other sets pass. The footprint stream still takes 20
+       and requests to other sets pass. Block misses, maintenance and repair steps are
+       decided off the main path and hold only their set. The footprint stream still
+       takes 20
        pipeline cycles per super-block where 17.8 are allowed, and the dirty-victim
        stream about 39. Listed as a
        known issue.
@@ -296,7 +298,8 @@ Known issues
 The following cases stay open in the current design:
 
 * The footprint streams reach 0.801 and 0.426 far read busy against 0.90 (S4). Block
-  misses, maintenance and repair steps still stall the whole pipeline, and a super-block
-  miss waits while the previous placement is in flight.
+  misses, maintenance and repair steps now hold only their set, but structural decisions
+  still go one at a time, and a super-block miss waits while the previous placement is
+  in flight.
 * When another decision evicts a super-block before its repair step, that eviction writes
   back a failed line that a partial write made dirty (R6).

@@ -153,7 +153,7 @@ Performance tests
      - Row switches per 100 near operations, counted at the near port as consecutive AR,
        and consecutive AW, to different rows, equal ``ROW_SW_RD`` and ``ROW_SW_WR``, and
        batching lowers the figure by at least 10%. Data against the model.
-     - Fails, listed. Batching lowers the figure only from 47.2 to 45.1 on seed 1, because
+     - Fails, listed. Batching lowers the figure only from 47.4 to 45.7 on seed 1, because
        the near queue offers at most 8 operations to choose from
    * - ``holes``
      - The hole-slot workload of Porgy-LLC Slice Interface on 64 sets

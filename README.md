@@ -124,7 +124,7 @@ and a far latency of 150 cycles.
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
-| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.1 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
+| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.7 with `NEAR_BATCH` 8, 47.4 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 12,880,545 states (pipeline with the two-step super-block miss decision) | `make model` |
@@ -145,11 +145,13 @@ and a far latency of 150 cycles.
   attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims it takes
   about 39 cycles, because the placement waits about 17 cycles per miss to hand its
   victim group, and the next miss waits for the one placement entry.
-- Block misses, maintenance steps and repair steps still stall the whole pipeline until
-  their layout is written, and a super-block miss waits while the previous placement is
-  in flight, because there is one placement entry. At most 16 requests (half the hold
-  queue) attach to one placement, and a request to the demanded line itself never
-  attaches, so it waits for the layout.
+- Structural decisions are taken one at a time. A block miss, maintenance step or repair
+  step leaves stage 3 and holds only its set, but the placement entry and the decision
+  entry are never busy together, so a second structural decision waits in stage 3, and
+  the requests behind it wait too, until the first has handed its layout. A super-block
+  miss also waits while the previous placement is in flight, because there is one
+  placement entry. At most 16 requests (half the hold queue) attach to one placement,
+  and a request to the demanded line itself never attaches, so it waits for the layout.
 - `plc_attach` synthesized alone (`syn/synth.sh` with `DESIGN_NAME=plc_attach`) has
   101,143 cells and a worst slack of +65.3 ps, on the path from its rotating pointer
   through the 160-entry pick to the far read buffer read enable. Inside the slice that
@@ -157,7 +159,7 @@ and a far latency of 150 cycles.
 - `tb_env`'s set dump gives up after 100 status polls. A tag-debug read behind a miss that
   waits for an MSHR can take about 2,000 cycles, so a dump under full MSHR load can
   report a timeout that is not a design fault. `placement_overlap` polls up to 3,000 times.
-- Per-row batching lowers the row switches only from 47.2 to 45.1 per 100 near operations
+- Per-row batching lowers the row switches only from 47.4 to 45.7 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
 - When another decision evicts a super-block before its repair step, that eviction writes
@@ -169,7 +171,8 @@ and a far latency of 150 cycles.
   admitted about 2,050 requests.
 - The whole-slice rows of the results table come from `make synth` on the build with the
   registered free-list picks, before the two-step decision, the per-line release, the
-  far read buffer answers and the victim selector rework were added. The slice with those
+  far read buffer answers, the victim selector rework and the off-path one-step
+  decisions were added. The slice with those
   changes has not been synthesized. `plc_attach` alone has +65.3 ps, and the victim
   selector alone passes at both sizes.
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
