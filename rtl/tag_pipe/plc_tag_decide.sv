@@ -160,7 +160,6 @@ module plc_tag_decide
   line_vec_t fetch;
   logic [COUNT_W-1:0] owner_used;
   logic [1:0] owner_level;
-  logic [TAGS-1:0][WAY_W-1:0] order_pos;
   logic [TAGS-1:0] listed;
   logic [TAGS-1:0][TAG_W-1:0] listed_tag;
   logic [TAGS-1:0][SLOT_W-1:0] listed_start;
@@ -168,6 +167,7 @@ module plc_tag_decide
   logic [10:0] used_sum;
   logic [10:0] unused_sum;
   logic [SLOT_W+1:0] freed_sum;
+  victim_t [TAGS-1:0] victims;
   line_state_e demand_state;
   line_vec_t below_line;
   mshr_alloc_t mshr_new;
@@ -181,12 +181,10 @@ module plc_tag_decide
 
   assign layout_en = (state_q == SELECT && bm_valid_i) || state_q == BUILD;
 
+  // Pick victims
+  // This block stays apart from the layout block, because the victim listing reads the
+  // evict mask and feeds the layout block. Verilator treats one shared block as a loop.
   always_comb begin
-    set_new = set_q;
-    demand_state = (req_q.kind == REQ_WRITE) ? LS_DIRTY : LS_CLEAN;
-    below_line = line_vec_t'((SB_LINES'(1) << req_q.line) - SB_LINES'(1));
-
-    // Pick victims
     evict = '0;
     owner = way_q;
     unique case (kind_q)
@@ -196,6 +194,28 @@ module plc_tag_decide
       2'd2: evict = in_range_q;
       default: evict[way_q] = resident_q;
     endcase
+  end
+
+  plc_victim_list u_victim_list (
+      .set_i          (set_q),
+      .evict_i        (evict),
+      .before_i       (before_q),
+      .size_i         (size_q),
+      .repair_mask_i  (repair_mask),
+      .listed_o       (listed),
+      .listed_tag_o   (listed_tag),
+      .listed_start_o (listed_start),
+      .listed_update_o(listed_update),
+      .used_sum_o     (used_sum),
+      .unused_sum_o   (unused_sum),
+      .freed_sum_o    (freed_sum),
+      .victim_o       (victims)
+  );
+
+  always_comb begin
+    set_new = set_q;
+    demand_state = (req_q.kind == REQ_WRITE) ? LS_DIRTY : LS_CLEAN;
+    below_line = line_vec_t'((SB_LINES'(1) << req_q.line) - SB_LINES'(1));
 
     // Compact ranks around the victims
     for (int i = 0; i < TAGS; i++) begin
@@ -232,33 +252,6 @@ module plc_tag_decide
       set_new.way[owner].level = owner_level;
     end
 
-    // List victims by start
-    listed = '0;
-    listed_tag = '0;
-    listed_start = '0;
-    listed_update = '0;
-    used_sum = '0;
-    unused_sum = '0;
-    freed_sum = '0;
-    for (int i = 0; i < TAGS; i++) begin
-      order_pos[i] = '0;
-      for (int j = 0; j < TAGS; j++) begin
-        if (evict[j] && before_q[i][j]) order_pos[i] = order_pos[i] + 1'b1;
-      end
-    end
-    for (int i = 0; i < TAGS; i++) begin
-      if (evict[i]) begin
-        listed[order_pos[i]] = 1'b1;
-        listed_tag[order_pos[i]] = set_q.way[i].tag;
-        listed_start[order_pos[i]] = set_q.way[i].start;
-        listed_update[order_pos[i]].key = set_q.way[i].key;
-        listed_update[order_pos[i]].used = used_of(set_q.way[i].state);
-        used_sum = used_sum + 11'(count_of(used_of(set_q.way[i].state)));
-        unused_sum = unused_sum + 11'(size_q[i]) - 11'(count_of(used_of(set_q.way[i].state)));
-        freed_sum = freed_sum + (SLOT_W + 2)'(size_q[i]);
-      end
-    end
-
     // Fetch and hand-off records
     fetch = '0;
     if (kind_q == 2'd1) fetch[req_q.line] = 1'b1;
@@ -285,12 +278,7 @@ module plc_tag_decide
 
     group_new = '0;
     group_new.set = req_q.set;
-    for (int i = 0; i < TAGS; i++) begin
-      group_new.victim[i].tag = set_q.way[i].tag;
-      group_new.victim[i].start = set_q.way[i].start;
-      group_new.victim[i].present = present_of(set_q.way[i].state);
-      group_new.victim[i].dirty = dirty_of(set_q.way[i].state) & ~repair_mask[i];
-    end
+    group_new.victim = victims;
     unique case (kind_q)
       2'd1: group_new.mask = evict;
       2'd2: group_new.mask = req_q.maint_flush ? (evict & victim_dirty) : '0;

@@ -139,7 +139,6 @@ module plc_tag_place
   line_vec_t below_line;
   logic [COUNT_W-1:0] owner_used;
   logic [1:0] owner_level;
-  logic [TAGS-1:0][WAY_W-1:0] order_pos;
   logic [TAGS-1:0] listed;
   logic [TAGS-1:0][TAG_W-1:0] listed_tag;
   logic [TAGS-1:0][SLOT_W-1:0] listed_start;
@@ -147,6 +146,7 @@ module plc_tag_place
   logic [10:0] used_sum;
   logic [10:0] unused_sum;
   logic [SLOT_W+1:0] freed_sum;
+  victim_t [TAGS-1:0] victims;
   victim_group_t group_new;
   hold_req_t hold_new;
   trace_t trace_new;
@@ -155,6 +155,22 @@ module plc_tag_place
   pred_update_t [TAGS:0] batch_new;
 
   assign layout_en = state_q == SELECT && vsel_valid_i;
+
+  plc_victim_list u_victim_list (
+      .set_i          (set_q),
+      .evict_i        (vsel_result_i.evict),
+      .before_i       (before_q),
+      .size_i         (size_q),
+      .repair_mask_i  ('0),
+      .listed_o       (listed),
+      .listed_tag_o   (listed_tag),
+      .listed_start_o (listed_start),
+      .listed_update_o(listed_update),
+      .used_sum_o     (used_sum),
+      .unused_sum_o   (unused_sum),
+      .freed_sum_o    (freed_sum),
+      .victim_o       (victims)
+  );
 
   always_comb begin
     set_new = set_q;
@@ -195,33 +211,6 @@ module plc_tag_place
     owner_level = level_for(owner_used, thresh_q);
     set_new.way[owner].level = owner_level;
 
-    // List victims by start
-    listed = '0;
-    listed_tag = '0;
-    listed_start = '0;
-    listed_update = '0;
-    used_sum = '0;
-    unused_sum = '0;
-    freed_sum = '0;
-    for (int i = 0; i < TAGS; i++) begin
-      order_pos[i] = '0;
-      for (int j = 0; j < TAGS; j++) begin
-        if (evict[j] && before_q[i][j]) order_pos[i] = order_pos[i] + 1'b1;
-      end
-    end
-    for (int i = 0; i < TAGS; i++) begin
-      if (evict[i]) begin
-        listed[order_pos[i]] = 1'b1;
-        listed_tag[order_pos[i]] = set_q.way[i].tag;
-        listed_start[order_pos[i]] = set_q.way[i].start;
-        listed_update[order_pos[i]].key = set_q.way[i].key;
-        listed_update[order_pos[i]].used = used_of(set_q.way[i].state);
-        used_sum = used_sum + 11'(count_of(used_of(set_q.way[i].state)));
-        unused_sum = unused_sum + 11'(size_q[i]) - 11'(count_of(used_of(set_q.way[i].state)));
-        freed_sum = freed_sum + (SLOT_W + 2)'(size_q[i]);
-      end
-    end
-
     // Victim group and held request
     fetch = footprint_q;
     if (req_q.kind == REQ_WRITE && req_q.full) fetch[req_q.line] = 1'b0;
@@ -229,12 +218,7 @@ module plc_tag_place
     group_new = '0;
     group_new.set = req_q.set;
     group_new.mask = evict & victim_dirty;
-    for (int i = 0; i < TAGS; i++) begin
-      group_new.victim[i].tag = set_q.way[i].tag;
-      group_new.victim[i].start = set_q.way[i].start;
-      group_new.victim[i].present = present_of(set_q.way[i].state);
-      group_new.victim[i].dirty = dirty_of(set_q.way[i].state);
-    end
+    group_new.victim = victims;
 
     hold_new = '0;
     hold_new.req.write = req_q.kind == REQ_WRITE;

@@ -1,5 +1,6 @@
 rtl/tag_pipe/plc_tag_bank.sv
 rtl/tag_pipe/plc_tag_updates.sv
+rtl/tag_pipe/plc_victim_list.sv
 rtl/tag_pipe/plc_tag_decide.sv
 rtl/tag_pipe/plc_tag_place.sv
 rtl/tag_pipe/plc_tag_attach.sv
