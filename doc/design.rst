@@ -274,6 +274,10 @@ steps and repair steps are decided in one step in stage 3 as before. They wait f
 placement in flight, so that traces, set chain entries and hold inserts stay in
 decision order.
 
+The placement and the decision unit of these steps (``plc_tag_decide``) take the evicted
+residents in start order, their victim group fields and their line counts from one shared
+block (``plc_victim_list``).
+
 Near port batching
 ===========
 
