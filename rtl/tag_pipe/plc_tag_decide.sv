@@ -196,6 +196,7 @@ module plc_tag_decide
     endcase
   end
 
+  // List victims by start
   plc_victim_list u_victim_list (
       .set_i          (set_q),
       .evict_i        (evict),

@@ -156,6 +156,7 @@ module plc_tag_place
 
   assign layout_en = state_q == SELECT && vsel_valid_i;
 
+  // List victims by start
   plc_victim_list u_victim_list (
       .set_i          (set_q),
       .evict_i        (vsel_result_i.evict),
