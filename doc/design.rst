@@ -298,6 +298,10 @@ is, so MSHR allocations, set chain entries, hold inserts and traces stay in deci
 order. Two structural decisions in a row therefore still stop stage 3 for the second
 one until the first has handed its layout.
 
+The placement and the decision unit of these steps (``plc_tag_decide``) take the evicted
+residents in start order, their victim group fields and their line counts from one shared
+block (``plc_victim_list``).
+
 Near port batching
 ===========
 
