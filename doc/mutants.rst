@@ -194,7 +194,7 @@ Tests
      - ``dv/unit/set_chain``
    * - plc_near_sched
      - ``dv/unit/near_sched``
-   * - plc_tag_*, plc_wb_engine, plc_far_sched, plc_slice
+   * - plc_tag_*, plc_victim_list, plc_wb_engine, plc_far_sched, plc_slice
      - ``dv/tb +test=random +seed=1``
 
 Results
