@@ -346,21 +346,37 @@ class tb_env;
     end
   endtask
 
+  // Poll DBG_STATUS until the debug read of one way is done
+  task wait_debug_done(int set, int way);
+    bit [31:0] value;
+    longint start;
+    longint quiet_since;
+    start = cycle;
+    do begin
+      reg_read(12'h064, value);
+
+      // The polls themselves count as progress for the watchdog, so apply its limit here to
+      // the time without any other activity
+      quiet_since = sb.slice_progress_cycle > start ? sb.slice_progress_cycle : start;
+      if (!value[0] && cycle - quiet_since > longint'(watchdog_limit)) begin
+        status("watchdog");
+        sb.fail($sformatf(
+                "DBG_STATUS not done for set %0d way %0d after %0d cycles", set, way, cycle - start
+                ));
+        summary();
+        $fatal(1, "%s: tag dump stopped by the watchdog", test_name);
+      end
+    end while (!value[0]);
+  endtask
+
   // Tag dump of one set through the debug registers
   task dump_set(int set, output tb_dump_entry entries[$]);
-    bit [31:0] value;
     bit [31:0] words[8];
     tb_dump_entry entry;
-    int polls;
     entries.delete();
     for (int way = 0; way < TAGS; way++) begin
       reg_write(12'h060, (32'(way) << 12) | 32'(set));
-      polls = 0;
-      do begin
-        reg_read(12'h064, value);
-        polls++;
-      end while (!value[0] && polls < 100);
-      sb.check(value[0] == 1'b1, $sformatf("DBG_STATUS not done for set %0d way %0d", set, way));
+      wait_debug_done(set, way);
       reg_read(12'h068, words[0]);
       if (!words[0][0]) continue;
       for (int i = 1; i < 8; i++) reg_read(12'(12'h068 + 4 * i), words[i]);

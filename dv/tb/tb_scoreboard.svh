@@ -91,6 +91,7 @@ class tb_scoreboard;
   longint r_count;
   longint b_count;
   longint progress_cycle;
+  longint slice_progress_cycle;
 
   function new(virtual tb_axi_if up, virtual tb_apb_if apb, virtual tb_slice_if slice,
                tb_mem_model near_mem, tb_mem_model far_mem);
@@ -579,6 +580,7 @@ class tb_scoreboard;
     if (slice.trace_valid) begin
       on_trace(slice.trace);
       progress_cycle = now;
+      slice_progress_cycle = now;
     end
 
     // Acceptance order
@@ -610,13 +612,16 @@ class tb_scoreboard;
     // Far writes
     while (far_mem.issued.size() != 0) on_far_write(far_mem.issued.pop_front());
 
-    if (ar_hs || aw_hs || w_hs || apb_done || (up.rvalid && up.rready) ||
+    if (apb_done) progress_cycle = now;
+    if (ar_hs || aw_hs || w_hs || (up.rvalid && up.rready) ||
         (up.bvalid && up.bready) || (near_mem.vif.rvalid && near_mem.vif.rready) ||
         (near_mem.vif.bvalid && near_mem.vif.bready) || (far_mem.vif.rvalid && far_mem.vif.rready) ||
         (far_mem.vif.bvalid && far_mem.vif.bready) || (near_mem.vif.arvalid && near_mem.vif.arready) ||
         (far_mem.vif.arvalid && far_mem.vif.arready) || (near_mem.vif.wvalid && near_mem.vif.wready) ||
-        (far_mem.vif.wvalid && far_mem.vif.wready))
+        (far_mem.vif.wvalid && far_mem.vif.wready)) begin
       progress_cycle = now;
+      slice_progress_cycle = now;
+    end
   endfunction
 
   // Final comparison after drain
