@@ -14,6 +14,7 @@ package tb_test_pkg;
   `include "tb_tests_corner.svh"
   `include "tb_tests_periph.svh"
   `include "tb_tests_decide.svh"
+  `include "tb_tests_overlap.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -201,6 +202,18 @@ package tb_test_pkg;
       end
       "placement_overlap": begin
         tb_placement_overlap_test t = new(name, env);
+        test = t;
+      end
+      "bm_overlap": begin
+        tb_bm_overlap_test t = new(name, env);
+        test = t;
+      end
+      "maint_overlap": begin
+        tb_maint_overlap_test t = new(name, env);
+        test = t;
+      end
+      "decision_overlap": begin
+        tb_decision_overlap_test t = new(name, env);
         test = t;
       end
       default: test = null;
