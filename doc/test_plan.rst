@@ -396,6 +396,54 @@ are made in addition. Unless noted, they run on the default build.
        the regression). Runs on the eight geometries of ``random``, two seeds each.
      - Passes
 
+Overlap tests
+-------------
+
+These tests issue other traffic right behind block misses, maintenance steps and random
+decisions, both to the decision's own set and to other sets. Each run is compared with the
+model like every other run, tag dump after drain included, and the checks below are made
+in addition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``bm_overlap``
+     - 36 block misses, twelve of each case, each a read, a partial write or a full write
+       in turn. A grow miss goes to a 4-line resident alone in its set, a relocate miss to
+       a 4-line resident with a 1-line neighbor right after it, and an evict miss to a row
+       filled by ``TAGS`` residents, with dirty neighbors in half of those sets. Each miss
+       is followed back to back by 16 reads, one to each of 16 sets that cover every tag
+       bank twice, and by three requests to its own set. Every miss must trace its case,
+       all 19 requests behind it must be hits in the model, and the first read must be
+       accepted in the cycle after the miss in at least half the rounds. Every hit to
+       another set must finish within near latency + 8 cycles, measured as in
+       ``hit_stream``. Runs on the default build, 64 sets, 64 sets with 16 tags and 256
+       sets with 32-line super-blocks.
+     - Fails, listed, because block miss decisions stall the pipeline
+   * - ``maint_overlap``
+     - Four 8-line residents with dirty lines in each of eight sets. An invalidate of tag
+       2 in four sets, then a flush from tag 3 in the second set to tag 4 in the fourth
+       set, each under a stream of reads of tag 1 lines 0 to 3, writes of its lines 4 to 7
+       and reads and writes inside the range. Each walk must trace one step per set, evict
+       exactly the residents in its range (4, then 11) and accept requests while it runs.
+       The highest latency of the hits outside the range is printed and not checked. Runs
+       on the default build and on 64 sets with 16 tags.
+     - Passes
+   * - ``decision_overlap``
+     - 3,000 random requests over four sets, two of them in one tag bank, and ``TAGS`` + 4
+       super-blocks, with markers and near and far latencies that change during the run.
+       The run has four phases, each with a flush or invalidate between two random
+       super-blocks of the traffic, and each phase ends with a drain and a tag dump of the
+       four sets. Every decision kind must be traced, a maintenance step must evict a
+       resident, and requests to the decision's own set and to other sets must both be
+       accepted right behind decisions. Runs on the geometries of ``placement_overlap``,
+       two seeds each.
+     - Passes
+
 Unit tests
 ==========
 

@@ -13,7 +13,7 @@ class tb_overlap_test extends tb_periph_test;
     env.sb = ksb;
   endfunction
 
-  // First set of an aligned window, so that window + i sits in tag bank i mod 8
+  // Pick an aligned window of sets, so that set window + i sits in tag bank i mod 8
   function void pick_window(int size);
     window = int'(rng.range(0, SETS / size - 1)) * size;
   endfunction
@@ -22,7 +22,7 @@ class tb_overlap_test extends tb_periph_test;
     return set % 8;
   endfunction
 
-  // Hit latency target from the AR handshake to the R handshake
+  // Give the hit latency target, from the AR handshake to the R handshake
   function longint hit_bound();
     return longint'(env.near_mem.read_latency) + 8;
   endfunction
@@ -34,13 +34,13 @@ class tb_overlap_test extends tb_periph_test;
     return strb;
   endfunction
 
-  // Read on its own ID, so no slower read of another test step holds its R back
+  // Read on IDs 0 to 127, which no slower request of the test uses
   function tb_axi_txn fast_read(int tag, int set, int line);
     read_id = (read_id + 1) % 128;
     return env.read(env.addr_of(tag, set, line), read_id, env.fresh_hint());
   endfunction
 
-  // Allocate residents with a given default footprint under fresh hints
+  // Allocate residents under fresh hints, so that every one takes the default footprint
   task allocate(bit [63:0] footprint, int tags[$], int sets[$]);
     env.set_default_fp(footprint);
     foreach (sets[s])
@@ -48,7 +48,7 @@ class tb_overlap_test extends tb_periph_test;
     env.wait_idle();
   endtask
 
-  // Tag dump of some sets against the model on a drained slice
+  // Compare the tag dump of some sets with the model on a drained slice
   task compare_sets(int sets[$]);
     env.drain();
     env.sb.feed_all();
@@ -71,7 +71,6 @@ class tb_bm_overlap_test extends tb_overlap_test;
 
   int footprint;
   int next_line[int];
-  int evict_rounds;
   int rounds;
   int adjacent;
   int measured;
@@ -132,7 +131,7 @@ class tb_bm_overlap_test extends tb_overlap_test;
     phase($sformatf("%0d residents of %0d lines in each evict set", TAGS, footprint));
     allocate(lines(0, footprint - 1), evict_tags, evict_sets);
 
-    // Dirty a line of every neighbor that a block miss evicts in half of the evict sets
+    // Dirty line 2 of every neighbor that a block miss evicts in half of the evict sets
     for (int i = 1; i < 8; i += 2)
       for (int r = 1; r < TAGS; r += 2)
         void'(env.write(
@@ -158,14 +157,19 @@ class tb_bm_overlap_test extends tb_overlap_test;
     int hits_before;
     int first_follower;
     int first;
+    int gap;
     bit traced;
     int order_list[$];
     bit [47:0] addr;
     bit [47:0] hit_addrs[$];
+    bit [47:0] own_addr;
+    bit [63:0] strb;
+    bit [63:0] own_strb;
     longint value;
     longint round_worst;
     trace_t record;
     string style_name;
+    string case_name;
 
     case (kind)
       TRACE_BM_GROW: begin
@@ -191,8 +195,9 @@ class tb_bm_overlap_test extends tb_overlap_test;
       end
     endcase
     style_name = style == 0 ? "read" : style == 1 ? "partial write" : "full write";
+    case_name  = kind == TRACE_BM_GROW ? "grow" : kind == TRACE_BM_RELOCATE ? "relocate" : "evict";
 
-    // Hit order: one hit per hit set, a same-bank one first in every other round
+    // Shuffle the hit sets, with a set of the same tag bank first in every other round
     for (int i = 0; i < HIT_SETS; i++) order_list.push_back(i);
     order_list.shuffle();
     if (rounds % 2 == 0) begin
@@ -204,40 +209,39 @@ class tb_bm_overlap_test extends tb_overlap_test;
       end
     end
 
-    // Block miss first, alone, so that it takes the next place in the order
+    // Send the block miss alone, so that it takes the next place in the order
     hits_before = model_hits();
     from = env.sb.entries.size();
     addr = env.addr_of(tag, set, line);
+    strb = style == 1 ? partial_strobes() : '1;
     if (style == 0) void'(env.read(addr, 250, env.fresh_hint()));
-    else
-      void'(env.write(
-          addr, 250, env.fresh_hint(), rng.line(), style == 1 ? partial_strobes() : '1
-      ));
+    else void'(env.write(addr, 250, env.fresh_hint(), rng.line(), strb));
     env.wait_accepted(from + 1);
     bm_order = from;
 
-    // Hits to other sets with the requests to its own set in between
+    // Queue one hit per hit set, with two reads of its own set in between
     foreach (order_list[i]) begin
       addr = env.addr_of(1 + i % 2, hit_set(order_list[i]), (rounds + i) % 12);
       hit_addrs.push_back(addr);
       void'(env.read(addr, (rounds * HITS_PER_ROUND + i) % 128, env.fresh_hint()));
       if (i == 2) void'(env.read(env.addr_of(tag, set, 1), 200, env.fresh_hint()));
-      if (i == 6)
-        void'(env.write(
-            env.addr_of(
-                other_tag, set, other_line
-            ),
-            201,
-            env.fresh_hint(),
-            rng.line(),
-            rng.chance(
-                50) ? '1 : partial_strobes()
-        ));
       if (i == 10) void'(env.read(env.addr_of(tag, set, line), 202, env.fresh_hint()));
     end
+
+    // Hold the write to its own set back until the first hits are in, because AW would
+    // otherwise win the alternation right behind the block miss
+    own_addr = env.addr_of(other_tag, set, other_line);
+    own_strb = rng.chance(50) ? '1 : partial_strobes();
+    fork
+      begin
+        env.wait_accepted(from + 9);
+        void'(env.write(own_addr, 201, env.fresh_hint(), rng.line(), own_strb));
+      end
+    join_none
+    env.wait_accepted(from + 1 + HITS_PER_ROUND + OWN_REQUESTS);
     env.wait_idle();
 
-    // Latency of every hit to another set
+    // Measure every hit to another set
     round_worst = 0;
     first_follower = -1;
     foreach (hit_addrs[i]) begin
@@ -253,11 +257,11 @@ class tb_bm_overlap_test extends tb_overlap_test;
         if (value > worst_same_bank) worst_same_bank = value;
       end else if (value > worst_other_bank) worst_other_bank = value;
     end
-    if (first_follower == bm_order + 1 &&
-        env.sb.entries[first_follower].accept_cycle == env.sb.entries[bm_order].accept_cycle + 1)
-      adjacent++;
+    gap = first_follower == bm_order + 1 ?
+        int'(env.sb.entries[first_follower].accept_cycle - env.sb.entries[bm_order].accept_cycle) : -1;
+    if (gap == 1) adjacent++;
 
-    // Decision case and the hit count of the run behind it
+    // Check the case of the decision and that every request behind it was a hit
     traced = trace_at(bm_order, record);
     check(traced && record.kind == kind && int'(record.set) == set, $sformatf(
           "round %0d: order %0d on set %0d traced %s, expected kind %0d",
@@ -276,21 +280,47 @@ class tb_bm_overlap_test extends tb_overlap_test;
           HITS_PER_ROUND + OWN_REQUESTS
           ));
     $display(
-        "[%0d] round %0d: %s miss case %0d on set %0d line %0d (order %0d), worst hit %0d cycles",
-        env.cycle, rounds, style_name, int'(kind) - 1, set, line, bm_order, round_worst);
+        "[%0d] round %0d: %s %s on set %0d line %0d (order %0d), first hit %0d cycles later, worst hit %0d cycles",
+        env.cycle, rounds, case_name, style_name, set, line, bm_order, gap, round_worst);
     rounds++;
+  endtask
+
+  // Send one read to each hit set with nothing ahead of it and return the worst latency
+  task control_run(output longint worst);
+    int from;
+    bit [47:0] addrs[$];
+    from  = env.sb.entries.size();
+    worst = 0;
+    for (int i = 0; i < HIT_SETS; i++) begin
+      addrs.push_back(env.addr_of(1 + i % 2, hit_set(i), 11 - i % 12));
+      void'(env.read(addrs[i], i, env.fresh_hint()));
+    end
+    env.wait_idle();
+    foreach (addrs[i])
+      if (latency(order_of(addrs[i], from)) > worst) worst = latency(order_of(addrs[i], from));
   endtask
 
   task body();
     trace_kind_e kinds[3] = '{TRACE_BM_GROW, TRACE_BM_RELOCATE, TRACE_BM_EVICT};
     int count[trace_kind_e];
+    longint control;
+    longint worst;
 
     pick_window(64);
     env.near_mem.read_jitter = 0;
     prepare();
 
+    phase("hits to every hit set with no block miss ahead");
+    control_run(control);
+    $display("[%0d] worst hit latency %0d cycles (target %0d)", env.cycle, control, hit_bound());
+    check(control <= hit_bound(), $sformatf(
+          "hits with no block miss ahead take %0d cycles, over the target of %0d",
+          control,
+          hit_bound()
+          ));
+
     phase($sformatf(
-          "%0d block misses with %0d hits to other sets behind each",
+          "%0d block misses with %0d hits to other sets right behind each",
           3 * ROUNDS_PER_CASE,
           HITS_PER_ROUND
           ));
@@ -300,6 +330,7 @@ class tb_bm_overlap_test extends tb_overlap_test;
         count[kinds[k]]++;
       end
 
+    worst = worst_same_bank > worst_other_bank ? worst_same_bank : worst_other_bank;
     phase($sformatf(
           "highest hit latency %0d cycles in the same tag bank, %0d in other banks (target %0d)",
           worst_same_bank,
@@ -320,7 +351,7 @@ class tb_bm_overlap_test extends tb_overlap_test;
           "%0d of %0d hits to other sets over near latency + 8 (worst %0d cycles, target %0d)",
           late,
           measured,
-          worst_same_bank > worst_other_bank ? worst_same_bank : worst_other_bank,
+          worst,
           hit_bound()
           ));
   endtask
@@ -348,7 +379,8 @@ class tb_maint_overlap_test extends tb_overlap_test;
     ) < 4 && set >= window && set < window + 8;
   endfunction
 
-  // Reads of tag 1 lines 0 to 3 are the measured hits, and no write ever touches them
+  // Stream requests until the walk ends. Reads of tag 1 lines 0 to 3 are the measured hits,
+  // and no write ever touches those lines.
   task stream();
     int pick;
     int set;
@@ -393,7 +425,7 @@ class tb_maint_overlap_test extends tb_overlap_test;
     end
   endtask
 
-  // One walk under traffic, then its victims and the hit latency outside the range
+  // Run one walk under traffic, then check its victims and report the hit latency
   task walk(string label, bit flush, bit [47:0] lo, bit [47:0] hi, int expected_victims);
     int from;
     int first_trace;
@@ -426,7 +458,7 @@ class tb_maint_overlap_test extends tb_overlap_test;
     join
     env.wait_idle();
 
-    // Every step once, and only entries in the range evicted
+    // Count the steps and check every victim against the range
     steps   = 0;
     victims = 0;
     outside = 0;
@@ -452,7 +484,7 @@ class tb_maint_overlap_test extends tb_overlap_test;
     check(outside == 0, $sformatf("%s: %0d evicted residents outside the range", label, outside));
     check(during > 0, $sformatf("%s: no request accepted during the walk", label));
 
-    // Highest latency of the hits outside the range, a figure only
+    // Report the latency of the hits outside the range, which is not a target
     count = 0;
     worst = 0;
     total = 0;
@@ -478,7 +510,7 @@ class tb_maint_overlap_test extends tb_overlap_test;
     pick_window(8);
     for (int i = 0; i < 8; i++) sets.push_back(window + i);
 
-    // Four 8-line residents in each of eight sets, with dirty lines 4 and 5
+    // Fill eight sets with four 8-line residents, with lines 4 and 5 dirty
     phase($sformatf("residents of tags 1 to 4 in sets %0d to %0d", window, window + 7));
     allocate(lines(0, 7), '{1, 2, 3, 4}, sets);
     foreach (sets[s])
@@ -490,14 +522,14 @@ class tb_maint_overlap_test extends tb_overlap_test;
       end
     compare_sets(sets);
 
-    // Tag 2 in four sets
+    // Invalidate tag 2 in four sets
     in_range_tags = '{2};
     in_range_sets = '{window + 2, window + 3, window + 4, window + 5};
     walk("invalidate of tag 2 in four sets", 1'b0, env.base_of(2, window + 2), env.base_of(
          2, window + 5), 4);
     compare_sets(sets);
 
-    // Tag 3 from the second set up and tag 4 up to the fourth set
+    // Flush tag 3 from the second set up and tag 4 up to the fourth set
     lo = env.base_of(3, window + 1);
     hi = env.base_of(4, window + 3);
     in_range_tags = '{3, 4};
@@ -540,7 +572,7 @@ class tb_decision_overlap_test extends tb_overlap_test;
              env.near_mem.read_jitter, env.far_mem.read_latency, env.far_mem.read_jitter);
   endfunction
 
-  // Flush or invalidate between two random super-blocks of the traffic
+  // Flush or invalidate the range between two random super-blocks of the traffic
   task maintain();
     bit [47:0] first;
     bit [47:0] second;
@@ -568,7 +600,7 @@ class tb_decision_overlap_test extends tb_overlap_test;
     walks++;
   endtask
 
-  // Requests accepted right behind each decision, to its own set and to other sets
+  // Count the requests accepted right behind a decision or an evicting step
   function void count_overlap(output int same, output int other);
     trace_t record;
     tb_entry next;
@@ -578,7 +610,8 @@ class tb_decision_overlap_test extends tb_overlap_test;
     foreach (env.sb.trace_log[i]) begin
       record = trace_t'(env.sb.trace_log[i]);
       order  = int'(record.order) + (record.kind == TRACE_MAINT ? 0 : 1);
-      if (record.kind == TRACE_MAINT && record.evict_mask != 0) walk_victims++;
+      if (record.kind == TRACE_MAINT && record.evict_mask == 0) continue;
+      if (record.kind == TRACE_MAINT) walk_victims++;
       if (order >= env.sb.entries.size()) continue;
       next = env.sb.entries[order];
       if (next.kind != ENTRY_READ && next.kind != ENTRY_WRITE) continue;
@@ -592,7 +625,7 @@ class tb_decision_overlap_test extends tb_overlap_test;
     int same;
     int other;
 
-    // Two sets in one tag bank and two in others
+    // Use two sets of one tag bank and two of others
     pick_window(16);
     traffic.sets = '{window, window + 8, window + 1, window + 3};
     for (int t = 0; t < TAGS + 4; t++) traffic.tags.push_back(t * 3 + 1);
@@ -600,7 +633,7 @@ class tb_decision_overlap_test extends tb_overlap_test;
     traffic.gap_percent = 5;
     markers.period = 400;
     shuffle_latency();
-    env.set_default_fp(lines(0, SB_LINES / 4 - 1));
+    env.set_default_fp(lines(0, SB_LINES / 2 - 2));
 
     phases = 4;
     phase($sformatf("%0d requests in %0d phases, each with a walk", ops, phases));
