@@ -134,9 +134,7 @@ class tb_bm_overlap_test extends tb_overlap_test;
     // Dirty line 2 of every neighbor that a block miss evicts in half of the evict sets
     for (int i = 1; i < 8; i += 2)
       for (int r = 1; r < TAGS; r += 2)
-        void'(env.write(
-            env.addr_of(8 + r, evict_set(i), 2), 254, env.fresh_hint(), rng.line(), '1
-        ));
+        void'(env.write(env.addr_of(8 + r, evict_set(i), 2), 254, 16'h0, rng.line(), '1));
     env.set_default_fp(lines(0, 15));
 
     phase("layouts against the model");
@@ -371,56 +369,47 @@ class tb_maint_overlap_test extends tb_overlap_test;
 
   function bit measured_hit(tb_entry entry);
     int set;
-    set = env.sb.set_of(entry.addr);
-    return entry.kind == ENTRY_READ && env.tag_of(
-        entry.addr
-    ) == 1 && env.sb.line_of(
-        entry.addr
-    ) < 4 && set >= window && set < window + 8;
+    int tag;
+    int line;
+    set  = env.sb.set_of(entry.addr);
+    tag  = env.tag_of(entry.addr);
+    line = env.sb.line_of(entry.addr);
+    return entry.kind == ENTRY_READ && tag == 1 && line < 4 && set >= window && set < window + 8;
   endfunction
 
   // Stream requests until the walk ends. Reads of tag 1 lines 0 to 3 are the measured hits,
   // and no write ever touches those lines.
   task stream();
     int pick;
-    int set;
-    int tag;
+    int id;
     bit [47:0] addr;
+    bit [63:0] strb;
     while (streaming) begin
       while (env.master.read_queue.size() + env.master.write_queue.size() >= 8 && streaming)
       @(posedge env.slice_vif.clk);
       if (!streaming) break;
       pick = int'(rng.range(0, 9));
+      strb = rng.chance(50) ? '1 : partial_strobes();
       if (pick < 5) begin
         void'(fast_read(1, window + int'(rng.range(0, 7)), int'(rng.range(0, 3))));
       end else if (pick < 7) begin
         addr = env.addr_of(1, window + int'(rng.range(0, 7)), int'(rng.range(4, 7)));
-        void'(env.write(
-            addr,
-            int'(rng.range(
-                128, 159
-            )),
-            env.fresh_hint(),
-            rng.line(),
-            rng.chance(
-                50) ? '1 : partial_strobes()
-        ));
+        id   = int'(rng.range(128, 159));
+        void'(env.write(addr, id, env.fresh_hint(), rng.line(), strb));
       end else begin
-        set  = in_range_sets[rng.range(0, in_range_sets.size()-1)];
-        tag  = in_range_tags[rng.range(0, in_range_tags.size()-1)];
-        addr = env.addr_of(tag, set, int'(rng.range(0, 7)));
-        if (rng.chance(50)) void'(env.read(addr, int'(rng.range(192, 223)), env.fresh_hint()));
-        else
-          void'(env.write(
-              addr,
-              int'(rng.range(
-                  192, 223
-              )),
-              env.fresh_hint(),
-              rng.line(),
-              rng.chance(
-                  50) ? '1 : partial_strobes()
-          ));
+        addr = env.addr_of(
+            in_range_tags[rng.range(
+                0, in_range_tags.size()-1
+            )],
+            in_range_sets[rng.range(
+                0, in_range_sets.size()-1
+            )],
+            int'(rng.range(
+                0, 7))
+        );
+        id = int'(rng.range(192, 223));
+        if (rng.chance(50)) void'(env.read(addr, id, env.fresh_hint()));
+        else void'(env.write(addr, id, env.fresh_hint(), rng.line(), strb));
       end
     end
   endtask
@@ -504,6 +493,7 @@ class tb_maint_overlap_test extends tb_overlap_test;
 
   task body();
     int sets[$];
+    bit [47:0] addr;
     bit [47:0] lo;
     bit [47:0] hi;
 
@@ -516,17 +506,17 @@ class tb_maint_overlap_test extends tb_overlap_test;
     foreach (sets[s])
       for (int tag = 1; tag <= 4; tag++) begin
         void'(env.write(env.addr_of(tag, sets[s], 4), 254, env.fresh_hint(), rng.line(), '1));
-        void'(env.write(
-            env.addr_of(tag, sets[s], 5), 254, env.fresh_hint(), rng.line(), partial_strobes()
-        ));
+        addr = env.addr_of(tag, sets[s], 5);
+        void'(env.write(addr, 254, env.fresh_hint(), rng.line(), partial_strobes()));
       end
     compare_sets(sets);
 
     // Invalidate tag 2 in four sets
     in_range_tags = '{2};
     in_range_sets = '{window + 2, window + 3, window + 4, window + 5};
-    walk("invalidate of tag 2 in four sets", 1'b0, env.base_of(2, window + 2), env.base_of(
-         2, window + 5), 4);
+    lo = env.base_of(2, window + 2);
+    hi = env.base_of(2, window + 5);
+    walk("invalidate of tag 2 in four sets", 1'b0, lo, hi, 4);
     compare_sets(sets);
 
     // Flush tag 3 from the second set up and tag 4 up to the fourth set
