@@ -423,7 +423,9 @@ in addition.
        another set must finish within near latency + 8 cycles, measured as in
        ``hit_stream``. Runs on the default build, 64 sets, 64 sets with 16 tags and 256
        sets with 32-line super-blocks.
-     - Fails, listed, because block miss decisions stall the pipeline
+     - Fails, listed, because block miss decisions stall the pipeline. On all four
+       builds 108 of 576 hits exceed the target, at most 51 cycles against 48, while the
+       same hits with no block miss ahead take at most 46.
    * - ``maint_overlap``
      - Four 8-line residents with dirty lines in each of eight sets. An invalidate of tag
        2 in four sets, then a flush from tag 3 in the second set to tag 4 in the fourth
@@ -432,10 +434,13 @@ in addition.
        exactly the residents in its range (4, then 11) and accept requests while it runs.
        The highest latency of the hits outside the range is printed and not checked. Runs
        on the default build and on 64 sets with 16 tags.
-     - Passes
+     - Passes. Hits outside the range take at most 54 cycles on the default build and 71
+       on 64 sets with 16 tags.
    * - ``decision_overlap``
      - 3,000 random requests over four sets, two of them in one tag bank, and ``TAGS`` + 4
        super-blocks, with markers and near and far latencies that change during the run.
+       Half the footprint markers set a run of nearly 256 / ``TAGS`` lines, so that rows
+       fill and block misses also evict.
        The run has four phases, each with a flush or invalidate between two random
        super-blocks of the traffic, and each phase ends with a drain and a tag dump of the
        four sets. Every decision kind must be traced, a maintenance step must evict a

@@ -562,26 +562,41 @@ class tb_decision_overlap_test extends tb_overlap_test;
              env.near_mem.read_jitter, env.far_mem.read_latency, env.far_mem.read_jitter);
   endfunction
 
+  // Write a random marker now and then. Half the footprint changes are runs of nearly a row
+  // share per tag, because only rows close to full make block misses evict a neighbor.
+  task write_markers();
+    int share;
+    share = 256 / TAGS < SB_LINES ? 256 / TAGS : SB_LINES;
+    while (!markers.stop) begin
+      env.wait_cycles(int'(rng.range(200, 600)));
+      if (markers.stop) break;
+      case (rng.range(
+          0, 3
+      ))
+        0: env.set_policy(int'(rng.range(0, 2)));
+        1: env.set_thresh(int'(rng.range(0, SB_LINES)), int'(rng.range(0, SB_LINES)), 0);
+        2: env.set_default_fp(markers.random_footprint());
+        default: env.set_default_fp(lines(0, int'(rng.range(share / 2, share - 1)) - 1));
+      endcase
+    end
+  endtask
+
   // Flush or invalidate the range between two random super-blocks of the traffic
+  function bit [47:0] random_base();
+    int tag;
+    int set;
+    tag = traffic.tags[rng.range(0, traffic.tags.size()-1)];
+    set = traffic.sets[rng.range(0, traffic.sets.size()-1)];
+    return env.base_of(tag, set);
+  endfunction
+
   task maintain();
     bit [47:0] first;
     bit [47:0] second;
     bit flush;
-    first = env.base_of(
-        traffic.tags[rng.range(
-            0, traffic.tags.size()-1
-        )],
-        traffic.sets[rng.range(
-            0, traffic.sets.size()-1)]
-    );
-    second = env.base_of(
-        traffic.tags[rng.range(
-            0, traffic.tags.size()-1
-        )],
-        traffic.sets[rng.range(
-            0, traffic.sets.size()-1)]
-    );
-    flush = rng.chance(60);
+    first  = random_base();
+    second = random_base();
+    flush  = rng.chance(60);
     if (first > second) {first, second} = {second, first};
     $display("[%0d] %s from %h to %h", env.cycle, flush ? "flush" : "invalidate", first, second);
     env.set_maint_range(first, second);
@@ -621,14 +636,13 @@ class tb_decision_overlap_test extends tb_overlap_test;
     for (int t = 0; t < TAGS + 4; t++) traffic.tags.push_back(t * 3 + 1);
     for (int h = 0; h < 8; h++) traffic.hints.push_back(16'(rng.next32()));
     traffic.gap_percent = 5;
-    markers.period = 400;
     shuffle_latency();
-    env.set_default_fp(lines(0, SB_LINES / 2 - 2));
+    env.set_default_fp(lines(0, (256 / TAGS < SB_LINES ? 256 / TAGS : SB_LINES) - 2));
 
     phases = 4;
     phase($sformatf("%0d requests in %0d phases, each with a walk", ops, phases));
     fork
-      markers.run();
+      write_markers();
       begin
         for (int p = 0; p < phases; p++) begin
           fork
