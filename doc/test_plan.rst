@@ -439,9 +439,9 @@ in addition.
    * - ``decision_overlap``
      - 3,000 random requests over four sets, two of them in one tag bank, and ``TAGS`` + 4
        super-blocks, with markers and near and far latencies that change during the run.
-       Half the footprint markers set a run of nearly 256 / ``TAGS`` lines, so that rows
-       fill and block misses also evict.
-       The run has four phases, each with a flush or invalidate between two random
+       Half the requests carry a hint of their own, and most footprint markers set a run
+       of nearly 256 / ``TAGS`` lines, so that rows fill and block misses also evict. The
+       run has four phases, each with a flush or invalidate between two random
        super-blocks of the traffic, and each phase ends with a drain and a tag dump of the
        four sets. Every decision kind must be traced, a maintenance step must evict a
        resident, and requests to the decision's own set and to other sets must both be

@@ -562,8 +562,8 @@ class tb_decision_overlap_test extends tb_overlap_test;
              env.near_mem.read_jitter, env.far_mem.read_latency, env.far_mem.read_jitter);
   endfunction
 
-  // Write a random marker now and then. Half the footprint changes are runs of nearly a row
-  // share per tag, because only rows close to full make block misses evict a neighbor.
+  // Write a random marker now and then. Most footprint changes set a run of nearly 256 / TAGS
+  // lines, because only rows close to full make block misses evict a neighbor.
   task write_markers();
     int share;
     share = 256 / TAGS < SB_LINES ? 256 / TAGS : SB_LINES;
@@ -571,12 +571,12 @@ class tb_decision_overlap_test extends tb_overlap_test;
       env.wait_cycles(int'(rng.range(200, 600)));
       if (markers.stop) break;
       case (rng.range(
-          0, 3
+          0, 5
       ))
         0: env.set_policy(int'(rng.range(0, 2)));
         1: env.set_thresh(int'(rng.range(0, SB_LINES)), int'(rng.range(0, SB_LINES)), 0);
         2: env.set_default_fp(markers.random_footprint());
-        default: env.set_default_fp(lines(0, int'(rng.range(share / 2, share - 1)) - 1));
+        default: env.set_default_fp(lines(0, share - 2 - int'(rng.range(0, 3))));
       endcase
     end
   endtask
@@ -636,6 +636,10 @@ class tb_decision_overlap_test extends tb_overlap_test;
     for (int t = 0; t < TAGS + 4; t++) traffic.tags.push_back(t * 3 + 1);
     for (int h = 0; h < 8; h++) traffic.hints.push_back(16'(rng.next32()));
     traffic.gap_percent = 5;
+
+    // Give half the requests a hint of their own, so that their misses take the default
+    // footprint rather than a short history vector
+    traffic.random_hint_percent = 50;
     shuffle_latency();
     env.set_default_fp(lines(0, (256 / TAGS < SB_LINES ? 256 / TAGS : SB_LINES) - 2));
 

@@ -16,6 +16,7 @@ class tb_traffic;
   int lock_percent = 0;
   int gap_percent = 10;
   int queue_depth = 8;
+  int random_hint_percent = 0;
   bit stop;
   longint issued;
 
@@ -52,11 +53,13 @@ class tb_traffic;
         env.addr_of(tags[rng.range(0, tags.size()-1)], sets[rng.range(0, sets.size()-1)], line);
     if (rng.chance(slice_noise_percent)) txn.addr[6+LINE_W+:3] = 3'(rng.range(0, 7));
     txn.id = 8'(rng.range(0, id_count - 1));
-    txn.user = hints.size() != 0 ? hints[rng.range(0, hints.size()-1)] : 16'(rng.next32());
+    if (hints.size() == 0 || (random_hint_percent != 0 && rng.chance(random_hint_percent)))
+      txn.user = 16'(rng.next32());
+    else txn.user = hints[rng.range(0, hints.size()-1)];
     txn.write = rng.chance(write_percent);
-    txn.lock = rng.chance(lock_percent);
+    txn.lock  = rng.chance(lock_percent);
     txn.cache = 4'(rng.range(0, 15));
-    txn.prot = 3'(rng.range(0, 7));
+    txn.prot  = 3'(rng.range(0, 7));
     txn.burst = rng.chance(90) ? 2'd1 : 2'(rng.range(0, 2));
     if (rng.chance(illegal_percent)) make_illegal(txn);
     if (txn.write) begin
