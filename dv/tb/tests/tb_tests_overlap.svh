@@ -534,7 +534,6 @@ endclass
 class tb_decision_overlap_test extends tb_overlap_test;
 
   int ops = 3000;
-  int walks;
   int walk_victims;
   tb_traffic traffic;
   tb_marker_stream markers;
@@ -581,7 +580,6 @@ class tb_decision_overlap_test extends tb_overlap_test;
     end
   endtask
 
-  // Flush or invalidate the range between two random super-blocks of the traffic
   function bit [47:0] random_base();
     int tag;
     int set;
@@ -590,6 +588,7 @@ class tb_decision_overlap_test extends tb_overlap_test;
     return env.base_of(tag, set);
   endfunction
 
+  // Flush or invalidate the range between two random super-blocks of the traffic
   task maintain();
     bit [47:0] first;
     bit [47:0] second;
@@ -602,7 +601,6 @@ class tb_decision_overlap_test extends tb_overlap_test;
     env.set_maint_range(first, second);
     env.reg_write(12'h030, flush ? 32'h1 : 32'h2);
     env.wait_maint_done(SETS * 40 + 60000);
-    walks++;
   endtask
 
   // Count the requests accepted right behind a decision or an evicting step
@@ -676,7 +674,12 @@ class tb_decision_overlap_test extends tb_overlap_test;
           ));
     $display("[%0d] requests right behind a decision: %0d to its own set, %0d to another set",
              env.cycle, same, other);
-    check(walks == phases, $sformatf("%0d of %0d walks finished", walks, phases));
+    check(ksb.kinds[TRACE_MAINT] == phases * SETS, $sformatf(
+          "%0d maintenance steps traced in %0d walks over %0d sets",
+          ksb.kinds[TRACE_MAINT],
+          phases,
+          SETS
+          ));
     check(
         ksb.kinds[TRACE_SB_MISS] != 0 && ksb.kinds[TRACE_BM_GROW] != 0 &&
               ksb.kinds[TRACE_BM_RELOCATE] != 0 && ksb.kinds[TRACE_BM_EVICT] != 0,
