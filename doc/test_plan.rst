@@ -434,7 +434,7 @@ in addition.
        exactly the residents in its range (4, then 11) and accept requests while it runs.
        The highest latency of the hits outside the range is printed and not checked. Runs
        on the default build and on 64 sets with 16 tags.
-     - Passes. Hits outside the range take at most 54 cycles on the default build and 71
+     - Passes. Hits outside the range take at most 66 cycles on the default build and 71
        on 64 sets with 16 tags.
    * - ``decision_overlap``
      - 3,000 random requests over four sets, two of them in one tag bank, and ``TAGS`` + 4
