@@ -1,6 +1,7 @@
 -- Tag pipeline timing
 
 const
+  SETS : 2;
   SBS : 2;
   LINES : 2;
   SLOTS : 3;
@@ -8,22 +9,29 @@ const
   GROUPS : 1;
   OPS : 3;
   HOLD_ENTRIES : 2;
-  DECIDE_CYCLES : 2;
   REQUESTS : 2;
   UPDATES : 2;
   ATTACH : HOLD_ENTRIES / 2;
 
-  -- Set FAULT to 1..8 to replay a case with its rule taken out.
+  -- Requests to set 1 name only the first SIDE_SBS super-blocks, which keeps its layouts few.
+  SIDE_SBS : 1;
+
+  -- Set FAULT to 1..12 to replay a case with its rule taken out.
   -- 1 S3 lookup blind to the S4 allocation of the same cycle,
   -- 2 MSHR retires past a lookup hit still in S3 or S4,
   -- 3 one CAM entry per super-block, 4 no bypass into the S1 read,
   -- 5 no update record reserved at allocation,
   -- 6 placement reads the policy of its own cycle,
   -- 7 no stage 3 wait behind an unplaced allocation,
-  -- 8 attached line state not merged into the placement
+  -- 8 attached line state not merged into the placement,
+  -- 9 no stage 3 wait behind a decision in flight,
+  -- 10 no update record reserved at decision hand-off,
+  -- 11 decision hand-off with an older request in the issue slot,
+  -- 12 decision and placement in flight together
   FAULT : 0;
 
 type
+  SetId : 0..SETS-1;
   SbId : 0..SBS-1;
   LineId : 0..LINES-1;
   SlotId : 0..SLOTS-1;
@@ -35,7 +43,6 @@ type
   HoldIdx : 0..HOLD_ENTRIES-1;
   HoldLen : 0..HOLD_ENTRIES;
   StageId : 1..4;
-  DecideCount : 0..DECIDE_CYCLES;
   UpdateIdx : 0..UPDATES-1;
   UpdateLen : 0..UPDATES;
   AttachCount : 0..ATTACH;
@@ -57,12 +64,12 @@ type
   Stage : record
     valid : boolean;
     kind : ReqKind;
+    set : SetId;
     sb : SbId;
     line : LineId;
     view : TagSet;
     camHit : boolean;
     camMshr : MshrId;
-    cycles : DecideCount;
   end;
 
   OpKind : enum { OP_MSHR, OP_GROUP };
@@ -77,6 +84,7 @@ type
 
   Mshr : record
     state : MshrState;
+    set : SetId;
     sb : SbId;
     pend : array [SbId] of array [LineId] of boolean;
   end;
@@ -84,9 +92,11 @@ type
   Group : record
     live : boolean;
     handed : boolean;
+    set : SetId;
   end;
 
   HoldEntry : record
+    set : SetId;
     sb : SbId;
     line : LineId;
     mshr : MshrId;
@@ -98,9 +108,11 @@ type
     ahead : UpdateLen;
   end;
 
+  -- The behind flag is a checker field set while an older decision has not handed off.
   Placement : record
     valid : boolean;
     kind : ReqKind;
+    set : SetId;
     sb : SbId;
     line : LineId;
     mshr : MshrId;
@@ -111,13 +123,34 @@ type
     reserved : boolean;
     slot : UpdateIdx;
     ahead : UpdateLen;
+    behind : boolean;
+  end;
+
+  Decision : record
+    valid : boolean;
+    kind : ReqKind;
+    set : SetId;
+    sb : SbId;
+    line : LineId;
+    reserved : boolean;
+    slot : UpdateIdx;
+    ahead : UpdateLen;
+    behind : boolean;
+  end;
+
+  -- The after flags are checker fields that mark operations decided after the issued hit.
+  Issue : record
+    valid : boolean;
+    set : SetId;
+    after : array [MshrId] of boolean;
+    afterGroup : array [GroupId] of boolean;
   end;
 
   Outcome : enum { HIT, BLOCK_MISS, SB_MISS };
   BlockCase : enum { BM_GROW, BM_RELOCATE, BM_EVICT };
 
 var
-  sram : TagSet;
+  sram : array [SetId] of TagSet;
   pipe : array [StageId] of Stage;
   chain : array [ChainIdx] of ChainItem;
   chainLen : ChainLen;
@@ -127,6 +160,8 @@ var
   holdLen : HoldLen;
   draining : boolean;
   place : Placement;
+  dec : Decision;
+  issue : Issue;
   update : array [UpdateIdx] of UpdateRecord;
   updateLen : UpdateLen;
   policy : boolean;
@@ -224,33 +259,55 @@ begin
   return OPS;
 end;
 
-function ChainGo(p : ChainLen) : boolean;
+function ItemSet(i : ChainIdx) : SetId;
+begin
+  if chain[i].kind = OP_MSHR then return mshr[chain[i].mshr].set; end;
+  return grp[chain[i].grp].set;
+end;
+
+-- Every older item of the same set has finished handing
+function ChainGo(p : ChainIdx) : boolean;
 begin
   return forall i : ChainIdx do
-    i >= p | (chain[i].kind = OP_GROUP & grp[chain[i].grp].handed)
+    i >= p | ItemSet(i) != ItemSet(p) | (chain[i].kind = OP_GROUP & grp[chain[i].grp].handed)
   endforall;
 end;
 
-function CamHit(s : SbId; l : LineId) : boolean;
+-- Return the position of the youngest item of a set, or OPS when it has none
+function Youngest(st : SetId) : ChainLen;
+var y : ChainLen;
 begin
-  return exists m : MshrId do mshr[m].state != M_FREE & mshr[m].pend[s][l] endexists;
+  y := OPS;
+  for i : ChainIdx do
+    if i < chainLen then
+      if ItemSet(i) = st then y := i; end;
+    end;
+  endfor;
+  return y;
+end;
+
+function CamHit(st : SetId; s : SbId; l : LineId) : boolean;
+begin
+  return exists m : MshrId do
+    mshr[m].state != M_FREE & mshr[m].set = st & mshr[m].pend[s][l]
+  endexists;
 end;
 
 -- Return the youngest live MSHR moving the line
-function CamMshr(s : SbId; l : LineId; oldest : boolean) : MshrId;
+function CamMshr(st : SetId; s : SbId; l : LineId; oldest : boolean) : MshrId;
 var best : MshrId;
     found : boolean;
 begin
   found := false;
   for i : ChainIdx do
     if i < chainLen & chain[i].kind = OP_MSHR then
-      if mshr[chain[i].mshr].pend[s][l] & !(oldest & found) then
+      if mshr[chain[i].mshr].set = st & mshr[chain[i].mshr].pend[s][l] & !(oldest & found) then
         best := chain[i].mshr;
         found := true;
       end;
     end;
   endfor;
-  if place.valid & mshr[place.mshr].pend[s][l] & !(oldest & found) then
+  if place.valid & place.set = st & mshr[place.mshr].pend[s][l] & !(oldest & found) then
     best := place.mshr;
     found := true;
   end;
@@ -278,12 +335,15 @@ begin
   return n;
 end;
 
--- A block miss merges into the youngest operation when that is an active MSHR of its super-block
-function CanMerge(t : TagSet; s : SbId; l : LineId) : boolean;
+-- A block miss merges into the youngest operation of its set when that is an active MSHR of its super-block
+function CanMerge(t : TagSet; st : SetId; s : SbId; l : LineId) : boolean;
+var y : ChainLen;
 begin
-  if CaseOf(t, s) != BM_GROW | HasAbove(t, s, l) | chainLen = 0 then return false; end;
-  if chain[chainLen - 1].kind != OP_MSHR then return false; end;
-  return mshr[chain[chainLen - 1].mshr].state = M_ACTIVE & mshr[chain[chainLen - 1].mshr].sb = s;
+  if CaseOf(t, s) != BM_GROW | HasAbove(t, s, l) then return false; end;
+  y := Youngest(st);
+  if y = OPS then return false; end;
+  if chain[y].kind != OP_MSHR then return false; end;
+  return mshr[chain[y].mshr].state = M_ACTIVE & mshr[chain[y].mshr].sb = s;
 end;
 
 procedure PushMshr(m : MshrId);
@@ -309,9 +369,10 @@ begin
   undefine chain[chainLen];
 end;
 
-procedure PushHold(s : SbId; l : LineId; m : MshrId);
+procedure PushHold(st : SetId; s : SbId; l : LineId; m : MshrId);
 begin
   assert holdLen < HOLD_ENTRIES "hold queue overflow";
+  hold[holdLen].set := st;
   hold[holdLen].sb := s;
   hold[holdLen].line := l;
   hold[holdLen].mshr := m;
@@ -325,6 +386,27 @@ begin
   endfor;
   holdLen := holdLen - 1;
   undefine hold[holdLen];
+end;
+
+-- Issue slot checker
+
+-- Mark operations of the issued request's set that are decided while it waits
+procedure MarkMshr(st : SetId; m : MshrId);
+begin
+  if issue.valid & issue.set = st then issue.after[m] := true; end;
+end;
+
+procedure MarkGroup(st : SetId; g : GroupId);
+begin
+  if issue.valid & issue.set = st then issue.afterGroup[g] := true; end;
+end;
+
+procedure IssueHit(st : SetId);
+begin
+  issue.valid := true;
+  issue.set := st;
+  for m : MshrId do issue.after[m] := false; endfor;
+  for g : GroupId do issue.afterGroup[g] := false; endfor;
 end;
 
 -- Update queue and placement helpers
@@ -357,19 +439,29 @@ begin
         place.ahead := place.ahead - 1;
       end;
     end;
+    if dec.valid then
+      if dec.reserved then
+        dec.slot := dec.slot - 1;
+      elsif dec.ahead > 0 then
+        dec.ahead := dec.ahead - 1;
+      end;
+    end;
   end;
 end;
 
--- Older decisions with an unwritten update, the unreserved placement included
+-- Older decisions with an unwritten update, unreserved entries included
 function UpdatesAhead() : UpdateLen;
+var n : UpdateLen;
 begin
-  if place.valid & !place.reserved then return updateLen + 1; end;
-  return updateLen;
+  n := updateLen;
+  if place.valid & !place.reserved then n := n + 1; end;
+  if dec.valid & !dec.reserved then n := n + 1; end;
+  return n;
 end;
 
 function IsAttach(x : Stage) : boolean;
 begin
-  return place.valid & x.sb = place.sb & x.line > place.line;
+  return place.valid & x.set = place.set & x.sb = place.sb & x.line > place.line;
 end;
 
 function AttachInFlight() : boolean;
@@ -382,19 +474,19 @@ end;
 function PlaceFits() : boolean;
 var n : SbId;
     needGroup : boolean;
+    t : TagSet;
 begin
+  t := sram[place.set];
   n := Other(place.sb);
-  needGroup := sram.res[n].valid & Size(sram, n) + LINES - place.line > SLOTS
-    & HasDirty(sram, n);
+  needGroup := t.res[n].valid & Size(t, n) + LINES - place.line > SLOTS & HasDirty(t, n);
   if chainLen = OPS then return false; end;
   return !needGroup | (FreeGroups() > 0 & chainLen + 1 < OPS);
 end;
 
 -- Structural decisions
 
--- Resources a decision at S4 needs this cycle
-function CanDecide(t : TagSet; x : Stage) : boolean;
-var needGroup : boolean;
+-- Resources a request at S4 needs this cycle, a block miss only those of its hand-off
+function CanDecide(t : TagSet; x : Stage; early : boolean) : boolean;
 begin
   if IsAttach(x) then
     return holdLen < HOLD_ENTRIES & updateLen < UPDATES;
@@ -402,25 +494,30 @@ begin
 
   switch Classify(t, x.sb, x.line)
   case HIT:
-    return !x.camHit | holdLen < HOLD_ENTRIES;
+    return (!x.camHit | holdLen < HOLD_ENTRIES) & (!early | updateLen < UPDATES);
   case BLOCK_MISS:
-    if holdLen = HOLD_ENTRIES | updateLen = UPDATES then return false; end;
-    if CanMerge(t, x.sb, x.line) then return true; end;
-    needGroup := CaseOf(t, x.sb) = BM_EVICT & HasDirty(t, Other(x.sb));
+    if dec.valid | (FAULT != 12 & place.valid) then return false; end;
+    return FAULT = 10 | updateLen < UPDATES;
   case SB_MISS:
-    if place.valid | FreeMshrs() = 0 then return false; end;
+    if place.valid | (FAULT != 12 & dec.valid) | FreeMshrs() = 0 then return false; end;
     return FAULT = 5 | updateLen < UPDATES;
   endswitch;
+end;
+
+-- Resources the decision in flight needs to finish
+function CanFinish() : boolean;
+var t : TagSet;
+    needGroup : boolean;
+begin
+  t := sram[dec.set];
+  if holdLen = HOLD_ENTRIES | (!dec.reserved & updateLen = UPDATES) then return false; end;
+  if CanMerge(t, dec.set, dec.sb, dec.line) then return true; end;
+  needGroup := CaseOf(t, dec.sb) = BM_EVICT & HasDirty(t, Other(dec.sb));
   if FreeMshrs() = 0 | chainLen = OPS then return false; end;
   return !needGroup | (FreeGroups() > 0 & chainLen + 1 < OPS);
 end;
 
-function IsStructural(t : TagSet; x : Stage) : boolean;
-begin
-  return Classify(t, x.sb, x.line) = BLOCK_MISS;
-end;
-
-procedure Evict(var t : TagSet; v : SbId);
+procedure Evict(var t : TagSet; st : SetId; v : SbId);
 var g : GroupId;
 begin
   if HasDirty(t, v) then
@@ -429,30 +526,34 @@ begin
     endfor;
     grp[g].live := true;
     grp[g].handed := false;
+    grp[g].set := st;
     PushGroup(g);
+    MarkGroup(st, g);
   end;
   undefine t.res[v];
   t.res[v].valid := false;
 end;
 
-function TakeMshr(s : SbId) : MshrId;
+function TakeMshr(st : SetId; s : SbId) : MshrId;
 var m : MshrId;
 begin
   for i : MshrId do
     if mshr[i].state = M_FREE then m := i; end;
   endfor;
   mshr[m].state := M_ACTIVE;
+  mshr[m].set := st;
   mshr[m].sb := s;
   for t : SbId do
     for l : LineId do mshr[m].pend[t][l] := false; endfor;
   endfor;
+  MarkMshr(st, m);
   return m;
 end;
 
-function NewMshr(s : SbId) : MshrId;
+function NewMshr(st : SetId; s : SbId) : MshrId;
 var m : MshrId;
 begin
-  m := TakeMshr(s);
+  m := TakeMshr(st, s);
   PushMshr(m);
   return m;
 end;
@@ -460,10 +561,12 @@ end;
 -- Allocate a super-block miss and leave its layout to the placement
 procedure Allocate(x : Stage; var m : MshrId);
 begin
-  m := TakeMshr(x.sb);
+  m := TakeMshr(x.set, x.sb);
   for j : LineId do mshr[m].pend[x.sb][j] := j >= x.line; endfor;
+  place.behind := dec.valid;
   place.valid := true;
   place.kind := x.kind;
+  place.set := x.set;
   place.sb := x.sb;
   place.line := x.line;
   place.mshr := m;
@@ -488,11 +591,36 @@ begin
   end;
 end;
 
+-- Move a block miss from S4 into the decision entry
+procedure HandOff(x : Stage);
+var ahead : UpdateLen;
+begin
+  ahead := UpdatesAhead();
+  dec.behind := place.valid;
+  dec.valid := true;
+  dec.kind := x.kind;
+  dec.set := x.set;
+  dec.sb := x.sb;
+  dec.line := x.line;
+  dec.slot := 0;
+  dec.ahead := 0;
+
+  -- Reserve the update record at hand-off so that passing hits queue behind it
+  if FAULT = 10 then
+    dec.reserved := false;
+    dec.ahead := ahead;
+  else
+    dec.reserved := true;
+    dec.slot := updateLen;
+    PushUpdate(false, ahead);
+  end;
+end;
+
 -- Hold an attacher on the new MSHR and merge its line state into the entry
 procedure Attach(x : Stage);
 begin
   assert x.camHit & x.camMshr = place.mshr "attached request not held on the placement's MSHR";
-  PushHold(x.sb, x.line, place.mshr);
+  PushHold(x.set, x.sb, x.line, place.mshr);
   if x.kind = P_WRITE then
     place.state[x.line] := DIRTY;
     place.attachWrite[x.line] := true;
@@ -501,58 +629,42 @@ begin
   PushUpdate(true, UpdatesAhead());
 end;
 
--- Apply one decision to the tag set and return the MSHR that holds its request
-procedure Decide(var t : TagSet; x : Stage; var held : boolean; var m : MshrId;
-                 var alloc : boolean);
+-- Apply a block miss to the tag set and return the MSHR that holds its request
+procedure DecideBlockMiss(var t : TagSet; st : SetId; s : SbId; l : LineId; k : ReqKind;
+                          var m : MshrId);
 var n : SbId;
     c : BlockCase;
     p : SlotId;
 begin
-  held := false;
-  alloc := false;
-  n := Other(x.sb);
-  switch Classify(t, x.sb, x.line)
-  case HIT:
-    if x.kind = P_WRITE then t.res[x.sb].state[x.line] := DIRTY; end;
-    if x.camHit then
-      held := true;
-      m := x.camMshr;
-    end;
-
-  case BLOCK_MISS:
-    if CanMerge(t, x.sb, x.line) then
-      m := chain[chainLen - 1].mshr;
-    else
-      c := CaseOf(t, x.sb);
-      if c = BM_EVICT then Evict(t, n); end;
-      m := NewMshr(x.sb);
-      if c = BM_RELOCATE then
-        p := Wrap(t.res[n].start + Size(t, n));
-        for j : LineId do
-          if t.res[n].state[j] != ABSENT then mshr[m].pend[n][j] := true; end;
-        endfor;
-        t.res[n].start := p;
-      end;
+  n := Other(s);
+  if CanMerge(t, st, s, l) then
+    m := chain[Youngest(st)].mshr;
+    MarkMshr(st, m);
+  else
+    c := CaseOf(t, s);
+    if c = BM_EVICT then Evict(t, st, n); end;
+    m := NewMshr(st, s);
+    if c = BM_RELOCATE then
+      p := Wrap(t.res[n].start + Size(t, n));
       for j : LineId do
-        if j > x.line & t.res[x.sb].state[j] != ABSENT then mshr[m].pend[x.sb][j] := true; end;
+        if t.res[n].state[j] != ABSENT then mshr[m].pend[n][j] := true; end;
       endfor;
+      t.res[n].start := p;
     end;
-    t.res[x.sb].state[x.line] := (x.kind = P_WRITE) ? DIRTY : PRESENT;
-    mshr[m].pend[x.sb][x.line] := true;
-    held := true;
-    PushUpdate(true, UpdatesAhead());
-
-  case SB_MISS:
-    Allocate(x, m);
-    alloc := true;
-  endswitch;
+    for j : LineId do
+      if j > l & t.res[s].state[j] != ABSENT then mshr[m].pend[s][j] := true; end;
+    endfor;
+  end;
+  t.res[s].state[l] := (k = P_WRITE) ? DIRTY : PRESENT;
+  mshr[m].pend[s][l] := true;
 end;
 
 -- One clock cycle
 
-procedure Clock(arrive : boolean; a : Stage);
+procedure Clock(arrive : boolean; a : Stage; early : boolean);
 var x : Stage;
     t : TagSet;
+    st : SetId;
     lookHit : boolean;
     lookMshr : MshrId;
     retire : array [MshrId] of boolean;
@@ -572,8 +684,10 @@ begin
   -- Look up the CAM for the request in S3
   lookHit := false;
   if pipe[3].valid then
-    lookHit := CamHit(pipe[3].sb, pipe[3].line);
-    if lookHit then lookMshr := CamMshr(pipe[3].sb, pipe[3].line, FAULT = 3); end;
+    lookHit := CamHit(pipe[3].set, pipe[3].sb, pipe[3].line);
+    if lookHit then
+      lookMshr := CamMshr(pipe[3].set, pipe[3].sb, pipe[3].line, FAULT = 3);
+    end;
   end;
 
   -- Pick MSHRs that retire at the end of the cycle
@@ -592,7 +706,8 @@ begin
   if release < HOLD_ENTRIES then
     for j : HoldIdx do
       if j < release then
-        assert !(hold[j].sb = hold[release].sb & hold[j].line = hold[release].line)
+        assert !(hold[j].set = hold[release].set & hold[j].sb = hold[release].sb
+          & hold[j].line = hold[release].line)
           "held request released ahead of an older one to its line";
       end;
     endfor;
@@ -600,19 +715,25 @@ begin
   end;
 
   -- Decide at S4
-  old := sram;
+  st := 0;
   wrote := false;
   held := false;
   alloc := false;
   advance := true;
   if pipe[4].valid then
     x := pipe[4];
-    assert SameTags(x.view, sram) "S4 decided on a stale tag view";
-    assert !place.valid | IsAttach(x) "request to the set passed an unplaced allocation";
-    if IsStructural(x.view, x) & x.cycles + 1 < DECIDE_CYCLES then
+    st := x.set;
+    old := sram[st];
+    assert SameTags(x.view, sram[st]) "S4 decided on a stale tag view";
+    assert !(place.valid & place.set = st) | IsAttach(x)
+      "request to the set passed an unplaced allocation";
+    assert !(dec.valid & dec.set = st) "request to the set passed a decision in flight";
+
+    -- Wait for the issue slot, and hand a block miss off only once it is empty
+    if issue.valid
+      & !(FAULT = 11 & !IsAttach(x) & Classify(x.view, x.sb, x.line) = BLOCK_MISS) then
       advance := false;
-      pipe[4].cycles := x.cycles + 1;
-    elsif !CanDecide(x.view, x) then
+    elsif !CanDecide(x.view, x, early) then
       advance := false;
     else
       -- Drop a lookup hit whose MSHR has retired since S3
@@ -625,7 +746,8 @@ begin
         found := false;
         for i : ChainIdx do
           if i < chainLen & chain[i].kind = OP_MSHR then
-            if mshr[chain[i].mshr].pend[x.sb][x.line] & !retire[chain[i].mshr] then
+            if mshr[chain[i].mshr].set = st & mshr[chain[i].mshr].pend[x.sb][x.line]
+              & !retire[chain[i].mshr] then
               y := chain[i].mshr;
               found := true;
             end;
@@ -642,18 +764,33 @@ begin
       if IsAttach(x) then
         Attach(x);
       else
-        t := x.view;
-        Decide(t, x, held, m, alloc);
-        if held then PushHold(x.sb, x.line, m); end;
-        sram := t;
-        wrote := true;
+        switch Classify(x.view, x.sb, x.line)
+        case HIT:
+          t := x.view;
+          if x.kind = P_WRITE then t.res[x.sb].state[x.line] := DIRTY; end;
+          if x.camHit then
+            held := true;
+            m := x.camMshr;
+            PushHold(st, x.sb, x.line, m);
+          else
+            IssueHit(st);
+          end;
+          if early then PushUpdate(true, UpdatesAhead()); end;
+          sram[st] := t;
+          wrote := true;
+        case BLOCK_MISS:
+          HandOff(x);
+        case SB_MISS:
+          Allocate(x, m);
+          alloc := true;
+        endswitch;
       end;
 
       -- Let the S3 lookup see an allocation made in the same cycle
       if FAULT != 1 & pipe[3].valid & (held | alloc) then
-        if mshr[m].pend[pipe[3].sb][pipe[3].line] then
+        if pipe[3].set = st & mshr[m].pend[pipe[3].sb][pipe[3].line] then
           lookHit := true;
-          lookMshr := CamMshr(pipe[3].sb, pipe[3].line, FAULT = 3);
+          lookMshr := CamMshr(pipe[3].set, pipe[3].sb, pipe[3].line, FAULT = 3);
         end;
       end;
     end;
@@ -668,18 +805,29 @@ begin
     end;
   endfor;
 
-  -- Hold every request but an attacher in S3 while the placement is in flight
+  -- Drop a lookup hit in the cycle its MSHR retires, also in a stalled S4.
+  -- The MSHR can be allocated again off the main path before the request is decided.
+  if FAULT != 2 & !advance & pipe[4].camHit then
+    if retire[pipe[4].camMshr] then pipe[4].camHit := false; end;
+  end;
+
+  -- Hold requests to a set with an entry in flight in S3, except an attacher
   blocked := false;
-  if FAULT != 7 & advance & pipe[3].valid & place.valid then
-    blocked := !(IsAttach(pipe[3]) & place.attached < ATTACH);
+  if advance & pipe[3].valid then
+    if FAULT != 7 & place.valid & pipe[3].set = place.set then
+      blocked := !(IsAttach(pipe[3]) & place.attached < ATTACH);
+    end;
+    if FAULT != 9 & dec.valid & pipe[3].set = dec.set then
+      blocked := true;
+    end;
   end;
 
   if blocked then
     undefine pipe[4];
     pipe[4].valid := false;
     if wrote then
-      pipe[3].view := sram;
-      if pipe[2].valid then pipe[2].view := sram; end;
+      if pipe[3].set = st then pipe[3].view := sram[st]; end;
+      if pipe[2].valid & pipe[2].set = st then pipe[2].view := sram[st]; end;
     end;
   end;
 
@@ -687,17 +835,19 @@ begin
   if advance & !blocked then
     pipe[4] := pipe[3];
     if pipe[4].valid then
-      if wrote then pipe[4].view := sram; end;
-      pipe[4].cycles := 0;
+      if wrote & pipe[4].set = st then pipe[4].view := sram[st]; end;
       pipe[4].camHit := lookHit;
-      if lookHit then pipe[4].camMshr := lookMshr; end;
+      if lookHit then
+        pipe[4].camMshr := lookMshr;
+        if FAULT != 2 & retire[lookMshr] then pipe[4].camHit := false; end;
+      end;
     end;
     pipe[3] := pipe[2];
-    if pipe[3].valid & wrote then pipe[3].view := sram; end;
+    if pipe[3].valid & wrote & pipe[3].set = st then pipe[3].view := sram[st]; end;
     pipe[2] := pipe[1];
     if pipe[2].valid then
-      pipe[2].view := sram;
-      if FAULT = 4 & wrote then pipe[2].view := old; end;
+      pipe[2].view := sram[pipe[2].set];
+      if FAULT = 4 & wrote & pipe[2].set = st then pipe[2].view := old; end;
     end;
     undefine pipe[1];
     pipe[1].valid := false;
@@ -708,7 +858,9 @@ end;
 startstate "reset"
 begin
   undefine sram;
-  for s : SbId do sram.res[s].valid := false; endfor;
+  for c : SetId do
+    for s : SbId do sram[c].res[s].valid := false; endfor;
+  endfor;
   for i : StageId do
     undefine pipe[i];
     pipe[i].valid := false;
@@ -728,6 +880,10 @@ begin
   draining := false;
   undefine place;
   place.valid := false;
+  undefine dec;
+  dec.valid := false;
+  undefine issue;
+  issue.valid := false;
   undefine update;
   updateLen := 0;
   policy := false;
@@ -737,41 +893,47 @@ end;
 
 function Idle() : boolean;
 begin
-  return chainLen = 0 & holdLen = 0 & !place.valid & updateLen = 0
-    & forall i : StageId do !pipe[i].valid endforall;
+  return chainLen = 0 & holdLen = 0 & !place.valid & !dec.valid & !issue.valid
+    & updateLen = 0 & forall i : StageId do !pipe[i].valid endforall;
 end;
 
-rule "clock"
-  !Idle()
-==>
-var a : Stage;
-begin
-  undefine a;
-  Clock(false, a);
+-- The early flag says whether a hit decided in this cycle crosses an update threshold.
+ruleset e : boolean do
+  rule "clock"
+    !Idle()
+  ==>
+  var a : Stage;
+  begin
+    undefine a;
+    Clock(false, a, e);
+  end;
 end;
 
-function InPipe() : 0..4;
-var n : 0..4;
+-- The decision in flight counts as a request in the pipeline.
+function InPipe() : 0..5;
+var n : 0..5;
 begin
   n := 0;
   for i : StageId do
     if pipe[i].valid then n := n + 1; end;
   endfor;
+  if dec.valid then n := n + 1; end;
   return n;
 end;
 
-ruleset k : ReqKind; s : SbId; l : LineId do
+ruleset e : boolean; k : ReqKind; c : SetId; s : SbId; l : LineId do
   rule "clock with request"
-    InPipe() < REQUESTS & !draining
+    InPipe() < REQUESTS & !draining & (c = 0 | s < SIDE_SBS)
   ==>
   var a : Stage;
   begin
     undefine a;
     a.valid := true;
     a.kind := k;
+    a.set := c;
     a.sb := s;
     a.line := l;
-    Clock(true, a);
+    Clock(true, a, e);
   end;
 end;
 
@@ -790,7 +952,7 @@ begin
   draining := false;
 end;
 
--- Placement and policy marker
+-- Placement, decision and policy marker
 
 rule "placement writes the layout"
   place.valid & !AttachInFlight() & holdLen < HOLD_ENTRIES & PlaceFits()
@@ -802,7 +964,7 @@ var t : TagSet;
     used : boolean;
 begin
   -- Place the new resident after the neighbor or over it
-  t := sram;
+  t := sram[place.set];
   n := Other(place.sb);
   p := 0;
   if t.res[n].valid then
@@ -810,7 +972,7 @@ begin
       p := Wrap(t.res[n].start + Size(t, n));
     else
       p := t.res[n].start;
-      Evict(t, n);
+      Evict(t, place.set, n);
     end;
   end;
 
@@ -831,24 +993,56 @@ begin
       assert t.res[place.sb].state[j] = DIRTY "placement lost the line state of an attached write";
     end;
   endfor;
-  sram := t;
+  sram[place.set] := t;
 
   -- Hand the chain entry, the demanded request and the update record
+  assert !place.behind "placement handed off ahead of an older decision";
   PushMshr(place.mshr);
-  PushHold(place.sb, place.line, place.mshr);
+  PushHold(place.set, place.sb, place.line, place.mshr);
   if place.reserved then
     update[place.slot].filled := true;
   else
     PushUpdate(true, place.ahead);
   end;
+  if dec.valid then dec.behind := false; end;
 
-  -- Forward the layout into every stage
+  -- Forward the layout into every stage of the set
   for i : StageId do
-    if i >= 2 & pipe[i].valid then pipe[i].view := sram; end;
+    if i >= 2 & pipe[i].valid & pipe[i].set = place.set then pipe[i].view := sram[place.set]; end;
   endfor;
 
   undefine place;
   place.valid := false;
+end;
+
+rule "decision writes the layout"
+  dec.valid & CanFinish()
+==>
+var t : TagSet;
+    m : MshrId;
+begin
+  t := sram[dec.set];
+  assert Classify(t, dec.sb, dec.line) = BLOCK_MISS "decision in flight found its line placed";
+  DecideBlockMiss(t, dec.set, dec.sb, dec.line, dec.kind, m);
+  sram[dec.set] := t;
+
+  -- Hand the held request and the update record
+  assert !dec.behind "decision handed off ahead of an older placement";
+  PushHold(dec.set, dec.sb, dec.line, m);
+  if dec.reserved then
+    update[dec.slot].filled := true;
+  else
+    PushUpdate(true, dec.ahead);
+  end;
+  if place.valid then place.behind := false; end;
+
+  -- Forward the layout into every stage of the set
+  for i : StageId do
+    if i >= 2 & pipe[i].valid & pipe[i].set = dec.set then pipe[i].view := sram[dec.set]; end;
+  endfor;
+
+  undefine dec;
+  dec.valid := false;
 end;
 
 -- A marker that changes the victim policy can pass a placement.
@@ -859,6 +1053,15 @@ begin
   policy := !policy;
 end;
 
+-- Near scheduler taking the issued hit, after any number of cycles of back-pressure
+rule "issue slot drains"
+  issue.valid
+==>
+begin
+  undefine issue;
+  issue.valid := false;
+end;
+
 -- Miss and write-back engines
 
 ruleset m : MshrId do
@@ -866,6 +1069,8 @@ ruleset m : MshrId do
     mshr[m].state = M_ACTIVE & PosOfMshr(m) < chainLen & ChainGo(PosOfMshr(m))
   ==>
   begin
+    assert !(issue.valid & issue.set = mshr[m].set & issue.after[m])
+      "operation handed ahead of an older hit of its set in the issue slot";
     mshr[m].state := M_READY;
   end;
 end;
@@ -875,6 +1080,8 @@ ruleset g : GroupId do
     grp[g].live & !grp[g].handed & ChainGo(PosOfGroup(g))
   ==>
   begin
+    assert !(issue.valid & issue.set = grp[g].set & issue.afterGroup[g])
+      "read-out handed ahead of an older hit of its set in the issue slot";
     grp[g].handed := true;
   end;
 
@@ -891,8 +1098,9 @@ end;
 -- Properties
 
 invariant "no two residents claim a slot"
-  forall k : SlotId do !(Claims(sram, 0, k) & Claims(sram, 1, k)) endforall;
+  forall c : SetId do
+    forall k : SlotId do !(Claims(sram[c], 0, k) & Claims(sram[c], 1, k)) endforall
+  endforall;
 
 invariant "every held request has a live MSHR"
   forall j : HoldIdx do j >= holdLen | mshr[hold[j].mshr].state != M_FREE endforall;
-
