@@ -7,7 +7,7 @@ write-back engine, the hold queue and the tag pipeline are written in RTL. The m
 model (``dv/murphi/plc_messages.m``) contains the messages between MSHRs, victim records,
 the hold queue and both memories. The pipeline model (``dv/murphi/plc_pipeline.m``)
 contains the tag pipeline cycle by cycle with the hazard CAM, the hold queue, the set
-chain, the placement entry and the predictor update queue. Both are written for rumur (Debian package ``rumur``).
+chain, the placement entry, the decision entry and the predictor update queue. Both are written for rumur (Debian package ``rumur``).
 
 Running the models
 ==================
@@ -20,14 +20,15 @@ You run both models with ``make model``. For each model X the target copies
    build/model/X
 
 You can pick the fault with ``FAULT=n`` and the models with ``MODELS`` (for example
-``FAULT=5 MODELS=dv/murphi/plc_pipeline.m make model``).
+``FAULT=5 MODELS=dv/murphi/plc_pipeline.m make model``). A verifier that runs longer than
+``MODEL_TIMEOUT`` seconds (1800 by default) is stopped, and the target fails.
 
 A model passes when the verifier prints ``No error found``. Any failed assertion or
 invariant, a read of an undefined value or a deadlock ends the run with a trace.
 
 Each model has a constant ``FAULT``, 0 by default. Setting it to another value takes one
 rule out, so that you can replay the case that the rule prevents. The cases are listed in
-the tables below. Every message model case and pipeline cases 1 to 8 also have a test
+the tables below. Every message model case and pipeline cases 1 to 12 also have a test
 case description in ``dv/tests/cases``.
 
 Message model
@@ -98,16 +99,24 @@ every review case below.
 Pipeline model
 ==============
 
-The pipeline model holds the same set in a one-port tag array read at stage 1 and written
-at stage 4. Stage 3 looks up the hazard CAM, and stage 4 decides, writes the tags and
-hands hits, held requests and MSHR allocations. It has two MSHRs, one victim record, a
-hold queue of two, a set chain of three items, one placement entry and an update queue of
-two records. A block miss stays in stage 4 for two cycles and stalls every younger
-request. The S4 write is bypassed into the stage 1 read and into stages 2 and 3. The hold
-queue releases one request per cycle, and an MSHR retires at the end of a cycle in which
-it is ready and holds no request. Data and the near and far memories are left out. At
-most two requests are in the pipeline at once, which is enough for every two-request race
-between stages.
+The pipeline model holds two sets, each with the geometry of the message model, in a
+one-port tag array read at stage 1 and written at stage 4. Stage 3 looks up the hazard
+CAM, and stage 4 decides, writes the tags and hands held requests and MSHR allocations. A
+hit for the near side then waits in a one-entry issue slot, which stands for the slice's
+stage 4, until the near scheduler takes it. That can happen at once or any number of
+cycles later, so near back-pressure is covered. A request is decided at stage 4 only
+while the issue slot is empty. The model has two MSHRs, one victim record, a hold queue
+of two, a set chain of three items shared by both sets, one placement entry, one decision
+entry and an update queue of two records. The S4 write is bypassed into the stage 1 read
+and into stages 2 and 3. The hold queue releases one request per cycle, and an MSHR
+retires at the end of a cycle in which it is ready and holds no request. Data and the
+near and far memories are left out.
+
+Requests to set 0 name either super-block, and requests to set 1 name super-block 0
+only (``SIDE_SBS``). Set 1 therefore never relocates or evicts, and its few layouts keep
+the state count within reach while every request to it can still hit, miss a block or
+miss its super-block. At most two requests are in the pipeline at once, the decision in
+flight counted, which is enough for every two-request race between stages.
 
 A super-block miss is decided in two steps. The allocation takes an MSHR, opens the
 placement entry, reserves an unfilled record at the tail of the update queue and captures
@@ -117,8 +126,8 @@ MSHR. A miss on line 0 therefore fetches both lines, and a miss on line 1 leaves
 a later block miss. The placement is a separate rule that can fire in any later cycle.
 It builds the layout (evicting the neighbor when both do not fit), fills the reserved
 record, writes the tags, enters the MSHR and any victim group into the set chain, holds
-the demanded request and forwards the new tags into stages 2 to 4. The MSHR cannot raise ``op_ready`` before
-it is in the chain.
+the demanded request and forwards the new tags into stages 2 to 4 of its set. The MSHR
+cannot raise ``op_ready`` before it is in the chain.
 
 While the placement is in flight, a request to a footprint line of the new super-block
 other than the demanded line attaches. It passes stage 3, finds the new MSHR in the CAM and
@@ -126,13 +135,26 @@ is held on it at stage 4. A write merges its line state into the placement entry
 request queues a filled update record behind the reserved one. At most ``HOLD_ENTRIES`` / 2
 requests attach to one placement, and the placement waits while an attacher is in stage 3
 or 4. Every other request to the set waits in stage 3, and stage 4 is left empty behind
-it. A policy marker rule can change the policy at any time while a placement is in flight.
+it. Requests to the other set pass. A policy marker rule can change the policy at any time
+while a placement is in flight.
+
+A block miss is decided off the main path as well. It leaves stage 4 for the decision
+entry once the issue slot is empty and neither a placement nor another decision is in
+flight, and in that cycle it reserves an unfilled record at the tail of the update queue.
+Every younger request to its set then waits in stage 3 until the decision has written
+its layout, while requests to the other set pass it, hits included. The decision is a
+separate rule that can fire in any later cycle once it has the MSHR, chain items, victim
+group and hold queue entry it needs. It applies the block-miss case, fills the reserved
+record, holds the demanded request and forwards the layout into stages 2 to 4 of its set.
+The next block miss can leave stage 4 at the following clock edge. A super-block miss
+allocation waits while a decision is in flight, so the decision entry and the placement
+entry are never busy together.
 
 The update queue writes its oldest record to the predictor table each cycle and stops at
-an unfilled record. Block misses and attachers queue a filled record. Hits queue none,
-because no hit can pass a placement. Each record also carries a checker count of the older
-decisions whose update is still unwritten, which the unreserved placement of FAULT 5
-counts too.
+an unfilled record. Block misses and attachers queue a record as above. A hit queues a
+filled record when it crosses an update threshold, which the model chooses freely at each
+clock edge. Each record also carries a checker count of the older decisions whose update
+is still unwritten, which an unreserved placement or decision (FAULT 5 or 10) counts too.
 
 Properties
 ==========
@@ -170,6 +192,12 @@ Properties
        write merged is dirty in the layout written. An attacher is held on the placement's
        MSHR. No request to the set other than an attacher reaches stage 4 while an
        allocation is unplaced.
+   * - Decision
+     - Pipeline
+     - No request to the set reaches stage 4 while a block-miss decision of the set is in
+       flight. Placements and decisions hand off in decision order. An MSHR raises
+       ``op_ready``, and a victim group hands its read-outs, only after every request of
+       its set decided before it has left the issue slot.
    * - Deadlock
      - Both
      - rumur deadlock check. The pipeline model adds a rule that stops new requests, so
@@ -297,7 +325,7 @@ in about 7 minutes.
 Findings
 ========
 
-The models found three rules that the implementation needs in addition to those it
+The models found four rules that the implementation needs in addition to those it
 states.
 
 Far writes of one line must be ordered by the write-back engine itself. Waiting for older
@@ -336,6 +364,28 @@ attached write must be merged into the placement entry, or the placement writes 
 as clean (FAULT 8). With all four rules in place, the FAULT 0 run finds no error, so no
 design case was found in the two-step decision.
 
+The block-miss decision off the main path also needs four rules, and again the model
+finds a case for each one taken out. Every younger request to the set must wait until
+the decision has written its layout, or it is decided on the layout from before the
+block miss (FAULT 9). The update record must be reserved when the block miss leaves for
+the decision entry, because a hit to the other set can pass the decision and queue its
+early update first (FAULT 10). A block miss must leave stage 4 only once the issue slot
+is empty, or its MSHR can hand its near operations ahead of an older hit of the set that
+is still waiting for the near scheduler (FAULT 11). The decision entry and the placement
+entry must not be busy together, or the younger of the two can hand off first (FAULT 12).
+
+A lookup hit must be dropped in the cycle its MSHR retires, not when the request is
+decided. Once a decision allocates MSHRs off the main path, a request that found MSHR M
+at stage 3 can pass the decision and still be waiting in stage 4 when M retires. The
+decision can then allocate M for its own set before the request is decided, and a check
+of M's state at that point finds it live, so the request is held on an operation that
+does not move its line (``murphi_pipe_lookup_reused_mshr.txt``). The first FAULT 0 run of
+the model with the decision entry stopped on this case. The model now clears the lookup
+hit in the retirement cycle, both in stage 3 and in a stalled stage 4. The slice's stage
+4 reads ``mshr_busy_i`` for the recorded MSHR in every cycle, so the same reuse would turn
+a hit that waits for the near port into a hold insert. That was read from the RTL and not
+simulated.
+
 With every stated rule in place, the models show that the review cases R1 to R4 and the
 two cases of the second review (a younger request overtaking a held one, and younger
 fills taking every far read buffer entry) cannot happen. With each rule taken out, the
@@ -356,6 +406,9 @@ The following choices were made where the rules left room:
 - The pipeline model keeps a non-attacher in stage 3, not stage 2, while a placement is in
   flight, and the placement waits while an attacher is in stage 3 or stage 4. An attacher
   therefore never waits at stage 4 for the start slot.
+- The pipeline model hands a block miss to the decision entry from stage 4 and keeps the
+  younger requests to its set in stage 3, as behind a placement. Only hits for the near
+  side enter the issue slot, because held requests go to the hold queue at stage 4.
 - The footprint is fixed by the demanded line, and it is not looked up. The victim policy is one bit that the placement only has to carry unchanged,
   because with two super-blocks the victim is forced.
 
@@ -365,6 +418,7 @@ Left out
 The models leave out the predictor lookup and table contents, the victim ranks and
 thresholds (with two super-blocks a placement never depends on them), the far reads that
 start before the placement and the parked fills, invalidation, errors and repair, reset, upstream R
-and B ordering per ID, forwarding from the write-back buffer, and requests in more than
-one set. The message model checks runs of at most four decisions from reset. The pipeline
-model has no data, no maintenance steps and at most two requests in the pipeline.
+and B ordering per ID, and forwarding from the write-back buffer. The message model holds
+one set and checks runs of at most four decisions from reset. The pipeline model has no
+data, no maintenance or repair steps, no relocation or eviction in set 1, and at most two
+requests in the pipeline.

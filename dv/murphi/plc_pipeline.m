@@ -775,7 +775,7 @@ begin
           else
             IssueHit(st);
           end;
-          if early then PushUpdate(true, UpdatesAhead()); end;
+          if early & (place.valid | dec.valid) then PushUpdate(true, UpdatesAhead()); end;
           sram[st] := t;
           wrote := true;
         case BLOCK_MISS:
@@ -898,6 +898,8 @@ begin
 end;
 
 -- The early flag says whether a hit decided in this cycle crosses an update threshold.
+-- It is taken only while a placement or decision is in flight, the only time its record
+-- can be written out of order.
 ruleset e : boolean do
   rule "clock"
     !Idle()
@@ -909,15 +911,16 @@ ruleset e : boolean do
   end;
 end;
 
--- The decision in flight counts as a request in the pipeline.
-function InPipe() : 0..5;
-var n : 0..5;
+-- The decision in flight and the issued hit count as requests in the pipeline.
+function InPipe() : 0..6;
+var n : 0..6;
 begin
   n := 0;
   for i : StageId do
     if pipe[i].valid then n := n + 1; end;
   endfor;
   if dec.valid then n := n + 1; end;
+  if issue.valid then n := n + 1; end;
   return n;
 end;
 

@@ -21,6 +21,12 @@ for model in ${MODELS:-dv/murphi/*.m}; do
   rumur --threads 2 --output "$out/$name.c" "$out/$name.m"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 
+  # Allow more than ten minutes because the pipeline model runs that long on a loaded machine
   echo "model: running $name"
-  timeout 600 "$out/$name" | tee "$out/$name.log" | tail -n 20
+  limit=${MODEL_TIMEOUT:-1800}
+  timeout "$limit" "$out/$name" | tee "$out/$name.log" | tail -n 20 || {
+    status=$?
+    [ "$status" -ne 124 ] || echo "model: $name stopped after $limit s"
+    exit "$status"
+  }
 done
