@@ -13,7 +13,7 @@ const
   UPDATES : 2;
   ATTACH : HOLD_ENTRIES / 2;
 
-  -- Requests to set 1 name only the first SIDE_SBS super-blocks, which keeps its layouts few.
+  -- Requests to set 1 are reads of the first SIDE_SBS super-blocks, which keeps its layouts few.
   SIDE_SBS : 1;
 
   -- Set FAULT to 1..12 to replay a case with its rule taken out.
@@ -926,7 +926,7 @@ end;
 
 ruleset e : boolean; k : ReqKind; c : SetId; s : SbId; l : LineId do
   rule "clock with request"
-    InPipe() < REQUESTS & !draining & (c = 0 | s < SIDE_SBS)
+    InPipe() < REQUESTS & !draining & (c = 0 | (s < SIDE_SBS & k = P_READ))
   ==>
   var a : Stage;
   begin
@@ -1013,6 +1013,9 @@ begin
   for i : StageId do
     if i >= 2 & pipe[i].valid & pipe[i].set = place.set then pipe[i].view := sram[place.set]; end;
   endfor;
+
+  -- Start the marker value afresh, because only a change since the capture matters
+  policy := false;
 
   undefine place;
   place.valid := false;
