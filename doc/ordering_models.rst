@@ -112,11 +112,12 @@ and into stages 2 and 3. The hold queue releases one request per cycle, and an M
 retires at the end of a cycle in which it is ready and holds no request. Data and the
 near and far memories are left out.
 
-Requests to set 0 name either super-block, and requests to set 1 name super-block 0
-only (``SIDE_SBS``). Set 1 therefore never relocates or evicts, and its few layouts keep
-the state count within reach while every request to it can still hit, miss a block or
-miss its super-block. At most two requests are in the pipeline at once, the decision in
-flight counted, which is enough for every two-request race between stages.
+Requests to set 0 are reads and writes of either super-block, and requests to set 1 are
+reads of super-block 0 only (``SIDE_SBS``). Set 1 therefore never relocates, evicts or
+holds a dirty line, and its four layouts keep the state count within reach while a
+request to it can still hit, miss a block or miss its super-block. At most two requests are in flight at once, counting those in the
+pipeline, the decision in flight and a hit in the issue slot. That is enough for every
+two-request race between stages.
 
 A super-block miss is decided in two steps. The allocation takes an MSHR, opens the
 placement entry, reserves an unfilled record at the tail of the update queue and captures
@@ -136,7 +137,8 @@ request queues a filled update record behind the reserved one. At most ``HOLD_EN
 requests attach to one placement, and the placement waits while an attacher is in stage 3
 or 4. Every other request to the set waits in stage 3, and stage 4 is left empty behind
 it. Requests to the other set pass. A policy marker rule can change the policy at any time
-while a placement is in flight.
+while a placement is in flight. Only a change since the capture matters, so the policy
+starts again from one value after each placement.
 
 A block miss is decided off the main path as well. It leaves stage 4 for the decision
 entry once the issue slot is empty and neither a placement nor another decision is in
@@ -152,9 +154,11 @@ entry are never busy together.
 
 The update queue writes its oldest record to the predictor table each cycle and stops at
 an unfilled record. Block misses and attachers queue a record as above. A hit queues a
-filled record when it crosses an update threshold, which the model chooses freely at each
-clock edge. Each record also carries a checker count of the older decisions whose update
-is still unwritten, which an unreserved placement or decision (FAULT 5 or 10) counts too.
+filled record when it crosses an update threshold. The model chooses the crossing freely
+at each clock edge while a placement or decision is in flight, which is the only time
+the record can be written out of order. Each record also carries a checker count of the
+older decisions whose update is still unwritten, which an unreserved placement or
+decision (FAULT 5 or 10) counts too.
 
 Properties
 ==========
