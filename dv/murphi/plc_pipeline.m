@@ -855,12 +855,10 @@ begin
   end;
 end;
 
-startstate "reset"
+-- Reset state
+
+procedure ClearPipe();
 begin
-  undefine sram;
-  for c : SetId do
-    for s : SbId do sram[c].res[s].valid := false; endfor;
-  endfor;
   for i : StageId do
     undefine pipe[i];
     pipe[i].valid := false;
@@ -887,6 +885,31 @@ begin
   undefine update;
   updateLen := 0;
   policy := false;
+end;
+
+startstate "reset"
+begin
+  undefine sram;
+  for c : SetId do
+    for s : SbId do sram[c].res[s].valid := false; endfor;
+  endfor;
+  ClearPipe();
+end;
+
+-- An idle state with line 1 of super-block 0 resident in both sets, as a read miss on
+-- that line and a drain leave it. It is reachable from reset, so it only shortens the
+-- traces that need a resident in each set.
+startstate "resident in both sets"
+begin
+  undefine sram;
+  for c : SetId do
+    sram[c].res[0].valid := true;
+    sram[c].res[0].start := 0;
+    sram[c].res[0].state[0] := ABSENT;
+    sram[c].res[0].state[1] := PRESENT;
+    sram[c].res[1].valid := false;
+  endfor;
+  ClearPipe();
 end;
 
 -- Clock edges, with or without a new request
