@@ -215,10 +215,11 @@ Results
 
 The message model runs were measured with the three commands of ``make model``, the
 default run with the verifier pinned to two cores with ``taskset -c 6,7`` on a shared
-eight-core machine. The pipeline model runs used ``rumur --threads 2`` on the same machine
-while it carried a load average of about 16, so their times are long. Times are the
-verifier's own. The pipeline model keeps the bounds given above, and its FAULT 0 run ends
-in about 7 minutes.
+eight-core machine. The pipeline model rows are runs of the model with the decision
+entry, made on the same machine while it carried a load average of 10 to 15. The FAULT 0
+run used ``rumur --threads 2`` and each fault run ``--threads 1``, so the times are long.
+Times are the verifier's own. The pipeline model keeps the bounds given above, and its
+FAULT 0 run ends in about P0MIN minutes.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -275,56 +276,80 @@ in about 7 minutes.
      - 0
      - None
      - No error
-     - 12,880,545
-     - 425 s
+     - P0STATES
+     - P0TIME
    * - Pipeline
      - 1
      - Stage 3 lookup sees the stage 4 allocation
      - Attacher not held on the new MSHR
-     - 2,835
+     - 3,610
      - 0 s
    * - Pipeline
      - 2
-     - Stage 4 drops a hit on a retired MSHR
+     - Lookup hit dropped when its MSHR retires
      - Held on a retired MSHR
-     - 582
-     - 0 s
+     - 90,404
+     - 2 s
    * - Pipeline
      - 3
      - Hold on the youngest operation (review R1)
      - Held on the older MSHR
-     - 975,663
-     - 12 s
+     - 2,139,723
+     - 116 s
    * - Pipeline
      - 4
      - Bypass into the stage 1 read
      - Stale tag view
-     - 5,398
-     - 0 s
+     - 79,792
+     - 2 s
    * - Pipeline
      - 5
      - Update record reserved at allocation
      - Table written out of order
-     - 6,656
+     - 9,903
      - 0 s
    * - Pipeline
      - 6
      - Policy captured at allocation
      - Policy read at placement
-     - 312
+     - 8,669
      - 0 s
    * - Pipeline
      - 7
      - Stage 3 wait behind an unplaced allocation
      - Non-attacher passed
-     - 786
+     - 3,755
      - 0 s
    * - Pipeline
      - 8
      - Attached line state merged into the placement
      - Attached write lost
-     - 7,252
+     - 10,066
      - 0 s
+   * - Pipeline
+     - 9
+     - Stage 3 wait behind a decision in flight
+     - Request passed the decision
+     - 6,901
+     - 1 s
+   * - Pipeline
+     - 10
+     - Update record reserved at decision hand-off
+     - Table written out of order
+     - 23,500
+     - 0 s
+   * - Pipeline
+     - 11
+     - Hand-off only with the issue slot empty
+     - Shift handed ahead of an older read
+     - 68,712
+     - 3 s
+   * - Pipeline
+     - 12
+     - Decision and placement never busy together
+     - Decision handed off first
+     - 24,979
+     - 1 s
 
 Findings
 ========
