@@ -449,5 +449,5 @@ thresholds (with two super-blocks a placement never depends on them), the far re
 start before the placement and the parked fills, invalidation, errors and repair, reset, upstream R
 and B ordering per ID, and forwarding from the write-back buffer. The message model holds
 one set and checks runs of at most four decisions from reset. The pipeline model has no
-data, no maintenance or repair steps, no relocation or eviction in set 1, and at most two
-requests in the pipeline.
+data, no maintenance or repair steps, no writes, relocation or eviction in set 1, and at
+most two requests in flight.
