@@ -896,17 +896,19 @@ begin
   ClearPipe();
 end;
 
--- An idle state with line 1 of super-block 0 resident in both sets, as a read miss on
--- that line and a drain leave it. It is reachable from reset, so it only shortens the
+-- An idle state with line 1 of super-block 0 resident in both sets (set 0 only when set 1
+-- takes no requests), as a read miss on that line and a drain leave it. It is reachable from reset, so it only shortens the
 -- traces that need a resident in each set.
 startstate "resident in both sets"
 begin
   undefine sram;
   for c : SetId do
-    sram[c].res[0].valid := true;
-    sram[c].res[0].start := 0;
-    sram[c].res[0].state[0] := ABSENT;
-    sram[c].res[0].state[1] := PRESENT;
+    sram[c].res[0].valid := c = 0 | SIDE_SBS > 0;
+    if sram[c].res[0].valid then
+      sram[c].res[0].start := 0;
+      sram[c].res[0].state[0] := ABSENT;
+      sram[c].res[0].state[1] := PRESENT;
+    end;
     sram[c].res[1].valid := false;
   endfor;
   ClearPipe();

@@ -13,8 +13,9 @@ for model in ${MODELS:-dv/murphi/*.m}; do
   name=$(basename "$model" .m)
   echo "model: $name (FAULT $fault)"
 
-  # Set the fault constant in a copy so that the source keeps FAULT 0
-  sed "s/^  FAULT : 0;/  FAULT : $fault;/" "$model" > "$out/$name.m"
+  # Set the constants in a copy so that the source keeps FAULT 0 and SIDE_SBS 1
+  sed -e "s/^  FAULT : 0;/  FAULT : $fault;/" \
+    -e "s/^  SIDE_SBS : 1;/  SIDE_SBS : ${SIDE_SBS:-1};/" "$model" > "$out/$name.m"
   grep -q "^  FAULT : $fault;" "$out/$name.m" || { echo "model: no FAULT constant in $model"; exit 1; }
 
   echo "model: building $name"
