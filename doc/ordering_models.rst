@@ -21,7 +21,9 @@ You run both models with ``make model``. For each model X the target copies
 
 You can pick the fault with ``FAULT=n`` and the models with ``MODELS`` (for example
 ``FAULT=5 MODELS=dv/murphi/plc_pipeline.m make model``). A verifier that runs longer than
-``MODEL_TIMEOUT`` seconds (1800 by default) is stopped, and the target fails.
+``MODEL_TIMEOUT`` seconds (1800 by default) is stopped, and the target fails. With
+``SIDE_SBS=0`` the pipeline model takes requests to set 0 only, which runs in a few
+minutes but leaves out every request that passes an entry in flight.
 
 A model passes when the verifier prints ``No error found``. Any failed assertion or
 invariant, a read of an undefined value or a deadlock ends the run with a trace.
@@ -278,6 +280,12 @@ FAULT 0 run ends in about P0MIN minutes.
      - No error
      - P0STATES
      - P0TIME
+   * - Pipeline, ``SIDE_SBS`` 0
+     - 0
+     - None
+     - No error
+     - 6,498,553
+     - 306 s
    * - Pipeline
      - 1
      - Stage 3 lookup sees the stage 4 allocation
