@@ -21,7 +21,7 @@ You run both models with ``make model``. For each model X the target copies
 
 You can pick the fault with ``FAULT=n`` and the models with ``MODELS`` (for example
 ``FAULT=5 MODELS=dv/murphi/plc_pipeline.m make model``). A verifier that runs longer than
-``MODEL_TIMEOUT`` seconds (1800 by default) is stopped, and the target fails. With
+``MODEL_TIMEOUT`` seconds (7200 by default) is stopped, and the target fails. With
 ``SIDE_SBS=0`` the pipeline model takes requests to set 0 only, which runs in a few
 minutes but leaves out every request that passes an entry in flight.
 

@@ -22,9 +22,9 @@ for model in ${MODELS:-dv/murphi/*.m}; do
   rumur --threads 2 --output "$out/$name.c" "$out/$name.m"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 
-  # Allow more than ten minutes because the pipeline model runs that long on a loaded machine
+  # Allow two hours because the pipeline model runs for most of one on a loaded machine
   echo "model: running $name"
-  limit=${MODEL_TIMEOUT:-1800}
+  limit=${MODEL_TIMEOUT:-7200}
   timeout "$limit" "$out/$name" | tee "$out/$name.log" | tail -n 20 || {
     status=$?
     [ "$status" -ne 124 ] || echo "model: $name stopped after $limit s"
