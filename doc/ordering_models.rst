@@ -220,8 +220,10 @@ default run with the verifier pinned to two cores with ``taskset -c 6,7`` on a s
 eight-core machine. The pipeline model rows are runs of the model with the decision
 entry, made on the same machine while it carried a load average of 10 to 15. The FAULT 0
 run used ``rumur --threads 2`` and each fault run ``--threads 1``, so the times are long.
-Times are the verifier's own. The pipeline model keeps the bounds given above, and its
-FAULT 0 run ends in about P0MIN minutes.
+Times are the verifier's own. The pipeline model keeps the bounds given above. Its
+FAULT 0 run did not finish. It was stopped after 62 minutes with 80,870,000 states
+explored and about 5 million still queued, and it had found no error. The one-set run
+with ``SIDE_SBS`` 0 finished.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -277,9 +279,9 @@ FAULT 0 run ends in about P0MIN minutes.
    * - Pipeline
      - 0
      - None
-     - No error
-     - P0STATES
-     - P0TIME
+     - No error in the states explored, stopped
+     - 80,870,000 explored
+     - 3724 s
    * - Pipeline, ``SIDE_SBS`` 0
      - 0
      - None
@@ -410,6 +412,8 @@ early update first (FAULT 10). A block miss must leave stage 4 only once the iss
 is empty, or its MSHR can hand its near operations ahead of an older hit of the set that
 is still waiting for the near scheduler (FAULT 11). The decision entry and the placement
 entry must not be busy together, or the younger of the two can hand off first (FAULT 12).
+With all four rules in place, the one-set run finds no error, and the two-set run found
+none in the states it explored before it was stopped.
 
 A lookup hit must be dropped in the cycle its MSHR retires, not when the request is
 decided. Once a decision allocates MSHRs off the main path, a request that found MSHR M

@@ -22,7 +22,7 @@ for model in ${MODELS:-dv/murphi/*.m}; do
   rumur --threads 2 --output "$out/$name.c" "$out/$name.m"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 
-  # Allow two hours because the pipeline model runs for most of one on a loaded machine
+  # Allow two hours, because the two-set pipeline model runs for over an hour on a loaded machine
   echo "model: running $name"
   limit=${MODEL_TIMEOUT:-7200}
   timeout "$limit" "$out/$name" | tee "$out/$name.log" | tail -n 20 || {

@@ -127,7 +127,7 @@ and a far latency of 150 cycles.
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.1 with `NEAR_BATCH` 8, 47.2 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
-| Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 12,880,545 states (pipeline with the two-step super-block miss decision) | `make model` |
+| Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,498,553 states (pipeline with the decision entry, one set). The two-set pipeline run found no error in 80,870,000 states but was stopped before it finished | `make model` |
 | Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 933,919 cells, 275,618 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
