@@ -13,14 +13,21 @@ for model in ${MODELS:-dv/murphi/*.m}; do
   name=$(basename "$model" .m)
   echo "model: $name (FAULT $fault)"
 
-  # Set the fault constant in a copy so that the source keeps FAULT 0
-  sed "s/^  FAULT : 0;/  FAULT : $fault;/" "$model" > "$out/$name.m"
+  # Set the constants in a copy so that the source keeps FAULT 0 and SIDE_SBS 1
+  sed -e "s/^  FAULT : 0;/  FAULT : $fault;/" \
+    -e "s/^  SIDE_SBS : 1;/  SIDE_SBS : ${SIDE_SBS:-1};/" "$model" > "$out/$name.m"
   grep -q "^  FAULT : $fault;" "$out/$name.m" || { echo "model: no FAULT constant in $model"; exit 1; }
 
   echo "model: building $name"
   rumur --threads 2 --output "$out/$name.c" "$out/$name.m"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 
+  # Allow two hours, because the two-set pipeline model runs for over an hour on a loaded machine
   echo "model: running $name"
-  timeout 600 "$out/$name" | tee "$out/$name.log" | tail -n 20
+  limit=${MODEL_TIMEOUT:-7200}
+  timeout "$limit" "$out/$name" | tee "$out/$name.log" | tail -n 20 || {
+    status=$?
+    [ "$status" -ne 124 ] || echo "model: $name stopped after $limit s"
+    exit "$status"
+  }
 done
