@@ -689,8 +689,12 @@ module plc_tag_pipe
     end
   end
 
+  // Drop the hold for good once its MSHR has retired. A stalled request must not see the
+  // index again when a younger decision reallocates it, because that operation never
+  // moves the request's line.
   always_ff @(posedge clk_i) begin
     if (s4_rel_q && start_known) s4_req_q.req.slot <= s4_req_q.req.slot + start_slot;
+    if (s4_valid_q && !mshr_busy_i[s4_req_q.mshr]) s4_hold_q <= 1'b0;
     if (s4_free && s3_fin && (s3_hit_q || s3_attach_q)) begin
       s4_hold_q       <= cam_result_i.hit;
       s4_req_q.req    <= s3_near;
