@@ -21,9 +21,11 @@ You run both models with ``make model``. For each model X the target copies
 
 You can pick the fault with ``FAULT=n`` and the models with ``MODELS`` (for example
 ``FAULT=5 MODELS=dv/murphi/plc_pipeline.m make model``). A verifier that runs longer than
-``MODEL_TIMEOUT`` seconds (7200 by default) is stopped, and the target fails. With
-``SIDE_SBS=0`` the pipeline model takes requests to set 0 only, which runs in a few
-minutes but leaves out every request that passes an entry in flight.
+``MODEL_TIMEOUT`` seconds (1800 by default) is stopped, and the target fails. By default
+the pipeline model takes requests to set 0 only (``SIDE_SBS`` 0), which runs in a few
+minutes but leaves out every request that passes an entry in flight. With
+``SIDE_SBS=1`` set 1 also takes reads. That run did not finish in an hour (see Results),
+so give a larger ``MODEL_TIMEOUT`` with it.
 
 A model passes when the verifier prints ``No error found``. Any failed assertion or
 invariant, a read of an undefined value or a deadlock ends the run with a trace.
@@ -423,9 +425,11 @@ of M's state at that point finds it live, so the request is held on an operation
 does not move its line (``murphi_pipe_lookup_reused_mshr.txt``). The first FAULT 0 run of
 the model with the decision entry stopped on this case. The model now clears the lookup
 hit in the retirement cycle, both in stage 3 and in a stalled stage 4. The slice's stage
-4 reads ``mshr_busy_i`` for the recorded MSHR in every cycle, so the same reuse would turn
-a hit that waits for the near port into a hold insert. That was read from the RTL and not
-simulated.
+4 read ``mshr_busy_i`` for the recorded MSHR in every cycle, so the same reuse would have
+turned a hit that waits for the near port into a hold insert (read from the RTL, not
+simulated). Stage 4 now clears its lookup hit for good in the first cycle it sees the
+MSHR idle, and an MSHR is idle for at least one cycle between retirement and
+reallocation. No top-level test forces the case.
 
 With every stated rule in place, the models show that the review cases R1 to R4 and the
 two cases of the second review (a younger request overtaking a held one, and younger

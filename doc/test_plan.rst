@@ -580,6 +580,21 @@ Each counterexample of the Murphi models is written up as a test case in
    * - ``murphi_pipe_attach_merge``
      - Pipeline 8
      - ``pipe_lookup_footprint``, ``placement_overlap``
+   * - ``murphi_pipe_decision_holds_set``
+     - Pipeline 9
+     - ``bm_overlap``, ``decision_overlap``
+   * - ``murphi_pipe_decision_update_reserved``
+     - Pipeline 10
+     - None directed, ``decision_overlap`` reaches it by chance
+   * - ``murphi_pipe_decision_after_s4``
+     - Pipeline 11
+     - None directed, ``backpressure`` and ``decision_overlap`` reach it by chance
+   * - ``murphi_pipe_decision_placement_exclusive``
+     - Pipeline 12
+     - ``decision_overlap``, ``placement_overlap``
+   * - ``murphi_pipe_lookup_reused_mshr``
+     - Pipeline 0 (finding)
+     - None
 
 The three findings of Ordering Models, section Findings, are covered as follows. The
 ordering of far writes after full-write allocations is ``m1_full_write_far_order``, the

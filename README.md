@@ -121,13 +121,14 @@ and a far latency of 150 cycles.
 | Hit read throughput | At least 0.9 read responses per cycle | 0.977 on 2,048 sets, 0.970 on 64 sets | `make test` (`hit_stream`) |
 | Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
 | Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.1, maximum 47 on 64 sets | `make test` (`hit_stream`) |
+| Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 49, 4 of 576 hits over (missed) | `make test` (`bm_overlap`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.7 with `NEAR_BATCH` 8, 47.4 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
-| Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,498,553 states (pipeline with the decision entry, one set). The two-set pipeline run found no error in 80,870,000 states but was stopped before it finished | `make model` |
+| Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,498,553 states (pipeline with the decision entry, one set, the default). The two-set pipeline run (`SIDE_SBS=1`) found no error in 80,870,000 states but was stopped before it finished, so it is not a pass | `make model` |
 | Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 933,919 cells, 275,618 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
@@ -145,6 +146,11 @@ and a far latency of 150 cycles.
   attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims it takes
   about 39 cycles, because the placement waits about 17 cycles per miss to hand its
   victim group, and the next miss waits for the one placement entry.
+- A hit right behind a block miss can still take 49 cycles against 48 (`bm_overlap`,
+  listed, 4 of 576 hits in every geometry it runs). With the decision in stage 3 it was
+  108 hits at up to 51 cycles. A hit to the bank that the decision writes in its hand-off
+  cycle waits one cycle. The cause of the remaining cycle in the rounds at 49 has not
+  been analysed.
 - Structural decisions are taken one at a time. A block miss, maintenance step or repair
   step leaves stage 3 and holds only its set, but the placement entry and the decision
   entry are never busy together, so a second structural decision waits in stage 3, and
@@ -156,9 +162,8 @@ and a far latency of 150 cycles.
   101,143 cells and a worst slack of +65.3 ps, on the path from its rotating pointer
   through the 160-entry pick to the far read buffer read enable. Inside the slice that
   enable also drives the buffer address, so the pick may need a register.
-- `tb_env`'s set dump gives up after 100 status polls. A tag-debug read behind a miss that
-  waits for an MSHR can take about 2,000 cycles, so a dump under full MSHR load can
-  report a timeout that is not a design fault. `placement_overlap` polls up to 3,000 times.
+- `placement_overlap` reads its own tag-debug values with a poll loop that stops after
+  3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
 - Per-row batching lowers the row switches only from 47.4 to 45.7 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
