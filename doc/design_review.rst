@@ -291,6 +291,18 @@ that changes the architecture is reviewed the same way and adds rows here.
      - Read and write errors have a port each, registered straight from the response.
      - The far scheduler unit test, which injects read and write errors in the same and in
        consecutive cycles, passes. ``err_near_write`` and ``err_far_write`` pass.
+   * - M5
+     - A request found MSHR M at the stage 3 lookup and then waited in stage 4 for the
+       near port. M retired, and a younger block-miss decision, which had passed the
+       request off the main path, allocated M again for another set. Stage 4 read M as
+       busy and turned the request into a hold insert on an operation that never moves
+       its line.
+     - Request held on an unrelated MSHR, released late and out of line order
+     - Stage 4 clears its lookup hit for good in the first cycle it sees the MSHR idle.
+       An MSHR is idle for at least one cycle between retirement and reallocation.
+     - Found by the pipeline model (Ordering Models, section Findings). No top-level test
+       forces the case. ``pipe_retire_after_lookup`` covers the retirement without the
+       reuse.
 
 Known issues
 ============
@@ -301,5 +313,6 @@ The following cases stay open in the current design:
   misses, maintenance and repair steps now hold only their set, but structural decisions
   still go one at a time, and a super-block miss waits while the previous placement is
   in flight.
+* No top-level test forces the MSHR reuse of M5.
 * When another decision evicts a super-block before its repair step, that eviction writes
   back a failed line that a partial write made dirty (R6).
