@@ -151,6 +151,9 @@ and a far latency of 150 cycles.
   108 hits at up to 51 cycles. A hit to the bank that the decision writes in its hand-off
   cycle waits one cycle. The cause of the remaining cycle in the rounds at 49 has not
   been analysed.
+- No top-level test forces a stage 4 request whose MSHR retires and is reallocated while
+  it waits for the near port (Design Review, row M5). The case was found by the pipeline
+  model and fixed from a reading of the RTL.
 - Structural decisions are taken one at a time. A block miss, maintenance step or repair
   step leaves stage 3 and holds only its set, but the placement entry and the decision
   entry are never busy together, so a second structural decision waits in stage 3, and
