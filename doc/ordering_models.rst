@@ -225,7 +225,10 @@ run used ``rumur --threads 2`` and each fault run ``--threads 1``, so the times 
 Times are the verifier's own. The pipeline model keeps the bounds given above. Its
 FAULT 0 run did not finish. It was stopped after 62 minutes with 80,870,000 states
 explored and about 5 million still queued, and it had found no error. The one-set run
-with ``SIDE_SBS`` 0 finished.
+with ``SIDE_SBS`` 0 finished. The fault rows below were run with ``SIDE_SBS`` 1. With the
+default ``SIDE_SBS`` 0, FAULT 9 and 11 are still caught, but FAULT 10 and 12 end with no
+error after 6,498,553 states, because each needs a request to the other set. You must
+run those two with ``SIDE_SBS=1``.
 
 .. list-table:: Runs
    :header-rows: 1
