@@ -154,6 +154,10 @@ and a far latency of 150 cycles.
 - No top-level test forces a stage 4 request whose MSHR retires and is reallocated while
   it waits for the near port (Design Review, row M5). The case was found by the pipeline
   model and fixed from a reading of the RTL.
+- A copy of the slice with the stage 4 condition taken out of a decision's hand-off (an
+  older request still in stage 4) passes `random`, `bm_policies`, `backpressure` and
+  `decision_overlap`, so no top-level test shows that the rule is needed. The pipeline
+  model finds a case without it (FAULT 11).
 - Structural decisions are taken one at a time. A block miss, maintenance step or repair
   step leaves stage 3 and holds only its set, but the placement entry and the decision
   entry are never busy together, so a second structural decision waits in stage 3, and
