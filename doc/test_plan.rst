@@ -423,9 +423,9 @@ in addition.
        another set must finish within near latency + 8 cycles, measured as in
        ``hit_stream``. Runs on the default build, 64 sets, 64 sets with 16 tags and 256
        sets with 32-line super-blocks.
-     - Fails, listed, because block miss decisions stall the pipeline. On all four
-       builds 108 of 576 hits exceed the target, at most 51 cycles against 48, while the
-       same hits with no block miss ahead take at most 46.
+     - Fails, listed. On all four builds 4 of 576 hits exceed the target, at most 49
+       cycles against 48, while the same hits with no block miss ahead take at most 46.
+       With the decision in stage 3 it was 108 hits at up to 51 cycles.
    * - ``maint_overlap``
      - Four 8-line residents with dirty lines in each of eight sets. An invalidate of tag
        2 in four sets, then a flush from tag 3 in the second set to tag 4 in the fourth
@@ -588,7 +588,8 @@ Each counterexample of the Murphi models is written up as a test case in
      - None directed, ``decision_overlap`` reaches it by chance
    * - ``murphi_pipe_decision_after_s4``
      - Pipeline 11
-     - None directed, ``backpressure`` and ``decision_overlap`` reach it by chance
+     - None. A copy of the slice without the rule passes ``random``, ``bm_policies``,
+       ``backpressure`` and ``decision_overlap``
    * - ``murphi_pipe_decision_placement_exclusive``
      - Pipeline 12
      - ``decision_overlap``, ``placement_overlap``
