@@ -419,6 +419,19 @@ begin
   updateLen := updateLen + 1;
 end;
 
+-- Fill the entry's update record and forward its layout into every stage of the set
+procedure WriteLayout(st : SetId; reserved : boolean; slot : UpdateIdx; ahead : UpdateLen);
+begin
+  if reserved then
+    update[slot].filled := true;
+  else
+    PushUpdate(true, ahead);
+  end;
+  for i : StageId do
+    if i >= 2 & pipe[i].valid & pipe[i].set = st then pipe[i].view := sram[st]; end;
+  endfor;
+end;
+
 -- Write the oldest record to the predictor table, never past an unfilled one
 procedure WriteUpdate();
 begin
@@ -1027,17 +1040,8 @@ begin
   assert !place.behind "placement handed off ahead of an older decision";
   PushMshr(place.mshr);
   PushHold(place.set, place.sb, place.line, place.mshr);
-  if place.reserved then
-    update[place.slot].filled := true;
-  else
-    PushUpdate(true, place.ahead);
-  end;
+  WriteLayout(place.set, place.reserved, place.slot, place.ahead);
   if dec.valid then dec.behind := false; end;
-
-  -- Forward the layout into every stage of the set
-  for i : StageId do
-    if i >= 2 & pipe[i].valid & pipe[i].set = place.set then pipe[i].view := sram[place.set]; end;
-  endfor;
 
   -- Start the marker value afresh, because only a change since the capture matters
   policy := false;
@@ -1060,17 +1064,8 @@ begin
   -- Hand the held request and the update record
   assert !dec.behind "decision handed off ahead of an older placement";
   PushHold(dec.set, dec.sb, dec.line, m);
-  if dec.reserved then
-    update[dec.slot].filled := true;
-  else
-    PushUpdate(true, dec.ahead);
-  end;
+  WriteLayout(dec.set, dec.reserved, dec.slot, dec.ahead);
   if place.valid then place.behind := false; end;
-
-  -- Forward the layout into every stage of the set
-  for i : StageId do
-    if i >= 2 & pipe[i].valid & pipe[i].set = dec.set then pipe[i].view := sram[dec.set]; end;
-  endfor;
 
   undefine dec;
   dec.valid := false;
