@@ -245,7 +245,7 @@ module plc_tag_decide
       end
       if (kind_q == 2'd1 && set_q.rank[i] < set_q.rank[way_q]) rank = rank + 1'b1;
       set_new.rank[i] = RANK_W'(rank);
-      victim_dirty[i] = |(dirty_of(set_q.way[i].state) & ~repair_mask[i]);
+      victim_dirty[i] = |victims[i].dirty;
       if (evict[i]) begin
         set_new.way[i]  = '0;
         set_new.rank[i] = '0;

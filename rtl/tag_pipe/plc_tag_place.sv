@@ -189,7 +189,7 @@ module plc_tag_place
         if (evict[j] && set_q.rank[j] < set_q.rank[i]) rank = rank - 1'b1;
       end
       set_new.rank[i] = RANK_W'(rank + 1'b1);
-      victim_dirty[i] = |dirty_of(set_q.way[i].state);
+      victim_dirty[i] = |victims[i].dirty;
       if (evict[i]) begin
         set_new.way[i]  = '0;
         set_new.rank[i] = '0;
