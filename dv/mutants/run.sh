@@ -123,6 +123,7 @@ if [ "${1:-}" = "--base" ]; then
     echo "fail" > "$dir/result"
     echo "base  $2: not passing (see $dir)"
   fi
+  rm -rf "${dir:?}/obj"
   exit 0
 fi
 
@@ -155,6 +156,8 @@ if [ "${1:-}" = "--row" ]; then
     fi
   fi
   echo "$status" > "$dir/result"
+  # Keep the copy and the logs, drop the objects (about 250 MB a build)
+  rm -rf "${dir:?}/obj"
   printf '%s  %-16s %-8s %-15s %s\n' "$id" "$unit" "$class" "$operator" "$status"
   exit 0
 fi
