@@ -18,8 +18,10 @@ module plc_resp_order
 
     input logic [ENTRIES-1:0] set_ready_i,
 
-    input logic             issue_valid_i,
-    input logic [IDX_W-1:0] issue_idx_i,
+    // The issued entry as an index and as a one-hot vector
+    input logic               issue_valid_i,
+    input logic [  IDX_W-1:0] issue_idx_i,
+    input logic [ENTRIES-1:0] issue_vec_i,
 
     output logic [ENTRIES-1:0]           head_o,
     output logic                         pick_valid_o,
@@ -28,6 +30,32 @@ module plc_resp_order
 );
 
   localparam int unsigned IDS = 2 ** ID_W;
+
+  // Decode an entry index or an ID
+  // Both halves are decoded first and then combined, which keeps the fanout of each
+  // index bit at the size of one half.
+  function automatic logic [ENTRIES-1:0] entry_decode(input logic valid,
+                                                      input logic [IDX_W-1:0] index);
+    localparam int unsigned LOW_W = IDX_W / 2;
+    logic [2**LOW_W-1:0] low;
+    logic [2**(IDX_W-LOW_W)-1:0] high;
+    for (int i = 0; i < 2 ** LOW_W; i++) low[i] = index[LOW_W-1:0] == LOW_W'(i);
+    for (int i = 0; i < 2 ** (IDX_W - LOW_W); i++) begin
+      high[i] = valid && index[IDX_W-1:LOW_W] == (IDX_W - LOW_W)'(i);
+    end
+    for (int i = 0; i < ENTRIES; i++) entry_decode[i] = high[i>>LOW_W] && low[i%(2**LOW_W)];
+  endfunction
+
+  function automatic logic [IDS-1:0] id_decode(input logic valid, input logic [ID_W-1:0] id);
+    localparam int unsigned LOW_W = ID_W / 2;
+    logic [2**LOW_W-1:0] low;
+    logic [2**(ID_W-LOW_W)-1:0] high;
+    for (int i = 0; i < 2 ** LOW_W; i++) low[i] = id[LOW_W-1:0] == LOW_W'(i);
+    for (int i = 0; i < 2 ** (ID_W - LOW_W); i++) begin
+      high[i] = valid && id[ID_W-1:LOW_W] == (ID_W - LOW_W)'(i);
+    end
+    for (int i = 0; i < IDS; i++) id_decode[i] = high[i>>LOW_W] && low[i%(2**LOW_W)];
+  endfunction
 
   // Entry state
   logic [ENTRIES-1:0]            pending_q;
@@ -42,26 +70,46 @@ module plc_resp_order
   logic [    IDS-1:0][IDX_W-1:0] tail_q;
 
   // Find the issued entry's place in its chain
+  // The one-hot vector selects the fields with an AND-OR, so a late issue never drives the
+  // select lines of a wide multiplexer.
   logic [   ID_W-1:0]            issue_id;
   logic                          issue_has_next;
   logic [  IDX_W-1:0]            issue_next;
   logic                          issue_closes_id;
+  logic [ENTRIES-1:0]            issue_pass;
+  logic [    IDS-1:0]            issue_close;
 
-  assign issue_id = id_q[issue_idx_i];
-  assign issue_has_next = has_next_q[issue_idx_i];
-  assign issue_next = next_q[issue_idx_i];
-  assign issue_closes_id = issue_valid_i && !issue_has_next;
+  always_comb begin
+    issue_id = '0;
+    issue_has_next = 1'b0;
+    issue_next = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      issue_id |= id_q[i] & {ID_W{issue_vec_i[i]}};
+      issue_has_next |= has_next_q[i] && issue_vec_i[i];
+      issue_next |= next_q[i] & {IDX_W{issue_vec_i[i]}};
+    end
+  end
+
+  assign issue_closes_id = (issue_vec_i & ~has_next_q) != '0;
+  assign issue_pass = entry_decode(issue_has_next, issue_next);
+  assign issue_close = id_decode(issue_closes_id, issue_id);
 
   // Link a new entry behind the tail of its ID
-  logic             alloc_busy;
-  logic [IDX_W-1:0] alloc_tail;
-  logic             alloc_behind_issue;
-  logic             alloc_link;
+  // The link is written even when the tail issues in the same cycle, because the issue
+  // clears the stale link. Only the new entry's head bit depends on the issue.
+  logic               alloc_busy;
+  logic [  IDX_W-1:0] alloc_tail;
+  logic               alloc_behind_issue;
+  logic               alloc_link;
+  logic [ENTRIES-1:0] alloc_vec;
+  logic [ENTRIES-1:0] link_vec;
 
   assign alloc_busy = busy_q[alloc_id_i];
   assign alloc_tail = tail_q[alloc_id_i];
-  assign alloc_behind_issue = issue_closes_id && issue_id == alloc_id_i;
-  assign alloc_link = alloc_valid_i && alloc_busy && !alloc_behind_issue;
+  assign alloc_behind_issue = alloc_busy && issue_vec_i[alloc_tail];
+  assign alloc_link = alloc_valid_i && alloc_busy;
+  assign alloc_vec = entry_decode(alloc_valid_i, alloc_idx_i);
+  assign link_vec = entry_decode(alloc_link, alloc_tail);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,38 +122,37 @@ module plc_resp_order
       busy_q <= '0;
       tail_q <= '0;
     end else begin
-      ready_q <= ready_q | set_ready_i;
+      for (int i = 0; i < ENTRIES; i++) begin
+        // Allocate
+        if (alloc_vec[i]) begin
+          pending_q[i] <= 1'b1;
+          ready_q[i] <= alloc_ready_i;
+          head_q[i] <= !alloc_busy || alloc_behind_issue;
+          id_q[i] <= alloc_id_i;
+        end else begin
+          pending_q[i] <= pending_q[i] && !issue_vec_i[i];
+          ready_q[i] <= (ready_q[i] || set_ready_i[i]) && !issue_vec_i[i];
+          head_q[i] <= (head_q[i] && !issue_vec_i[i]) || issue_pass[i];
+        end
 
-      // Retire the issued entry and pass the head on
-      if (issue_valid_i) begin
-        pending_q[issue_idx_i] <= 1'b0;
-        ready_q[issue_idx_i] <= 1'b0;
-        head_q[issue_idx_i] <= 1'b0;
-        has_next_q[issue_idx_i] <= 1'b0;
-        if (issue_has_next) head_q[issue_next] <= 1'b1;
-        else busy_q[issue_id] <= 1'b0;
+        // Link and retire
+        if (link_vec[i]) next_q[i] <= alloc_idx_i;
+        if (alloc_vec[i] || issue_vec_i[i]) has_next_q[i] <= 1'b0;
+        else if (link_vec[i]) has_next_q[i] <= 1'b1;
       end
 
-      // Allocate, later than the retirement so that a reused ID stays busy
+      // Close the issued ID, then open the new one so that a reused ID stays busy
+      busy_q <= busy_q & ~issue_close;
       if (alloc_valid_i) begin
-        pending_q[alloc_idx_i] <= 1'b1;
-        ready_q[alloc_idx_i] <= alloc_ready_i;
-        head_q[alloc_idx_i] <= !alloc_link;
-        has_next_q[alloc_idx_i] <= 1'b0;
-        id_q[alloc_idx_i] <= alloc_id_i;
         busy_q[alloc_id_i] <= 1'b1;
         tail_q[alloc_id_i] <= alloc_idx_i;
-      end
-      if (alloc_link) begin
-        has_next_q[alloc_tail] <= 1'b1;
-        next_q[alloc_tail] <= alloc_idx_i;
       end
     end
   end
 
   // Check the search width
-  if (2 ** IDX_W != ENTRIES) begin : g_entries_check
-    $error("plc_resp_order needs a power-of-two ENTRIES");
+  if (2 ** IDX_W != ENTRIES || IDX_W < 2) begin : g_entries_check
+    $error("plc_resp_order needs a power-of-two ENTRIES of at least 4");
   end
 
   // Round-robin pick among ready heads
@@ -152,11 +199,15 @@ module plc_resp_order
 
   // Checks
   `PLC_ASSERT(a_alloc_free, alloc_valid_i |-> !pending_q[alloc_idx_i])
+  `PLC_ASSERT(a_issue_vec, issue_vec_i == entry_decode(issue_valid_i, issue_idx_i))
   `PLC_ASSERT(a_issue_head, issue_valid_i |-> head_o[issue_idx_i])
   `PLC_ASSERT(a_issue_ready, issue_valid_i |-> ready_q[issue_idx_i] || set_ready_i[issue_idx_i])
   `PLC_ASSERT(a_ready_pending, (set_ready_i & ~pending_q) == '0)
   `PLC_ASSERT(a_tail_matches,
               issue_closes_id |-> busy_q[issue_id] && tail_q[issue_id] == issue_idx_i)
+  `PLC_ASSERT(a_tail_last, alloc_link |-> !has_next_q[alloc_tail] && pending_q[alloc_tail])
+  `PLC_ASSERT(a_behind_same_id, alloc_valid_i |-> alloc_behind_issue == (issue_closes_id &&
+                                issue_id == alloc_id_i))
   `PLC_ASSERT(a_pick_eligible, pick_valid_o |-> eligible[pick_idx_o])
   `PLC_ASSERT(a_not_both, !(alloc_valid_i && issue_valid_i && alloc_idx_i == issue_idx_i))
 

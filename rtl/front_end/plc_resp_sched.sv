@@ -69,16 +69,37 @@ module plc_resp_sched
     logic                  last;
   } r_beat_t;
 
-  // Merge the two writers of the response buffer
-  logic                  rbuf_wr_en;
-  logic [RBUF_IDX_W-1:0] rbuf_wr_idx;
-  logic [    DATA_W-1:0] rbuf_wr_data;
-  logic                  rbuf_wr_err;
+  // Decode a response buffer index
+  // Both halves are decoded first and then combined, which keeps the fanout of each
+  // index bit at the size of one half.
+  function automatic logic [RBUF_ENTRIES-1:0] rbuf_decode(input logic valid,
+                                                          input logic [RBUF_IDX_W-1:0] index);
+    localparam int unsigned LOW_W = RBUF_IDX_W / 2;
+    logic [2**LOW_W-1:0] low;
+    logic [2**(RBUF_IDX_W-LOW_W)-1:0] high;
+    for (int i = 0; i < 2 ** LOW_W; i++) low[i] = index[LOW_W-1:0] == LOW_W'(i);
+    for (int i = 0; i < 2 ** (RBUF_IDX_W - LOW_W); i++) begin
+      high[i] = valid && index[RBUF_IDX_W-1:LOW_W] == (RBUF_IDX_W - LOW_W)'(i);
+    end
+    for (int i = 0; i < RBUF_ENTRIES; i++) begin
+      rbuf_decode[i] = high[i>>LOW_W] && low[i%(2**LOW_W)];
+    end
+  endfunction
 
+  // Decode the two writers of the response buffer
+  // The near write index arrives late, so it is used only in decoded form. The copy
+  // port, whose timing is early, selects the RAM write address and data.
+  logic [RBUF_ENTRIES-1:0] near_wr;
+  logic [RBUF_ENTRIES-1:0] copy_wr;
+  logic                    rbuf_wr_en;
+  logic [  RBUF_IDX_W-1:0] rbuf_wr_idx;
+  logic [      DATA_W-1:0] rbuf_wr_data;
+
+  assign near_wr      = rbuf_decode(rbuf_wr_en_i, rbuf_wr_idx_i);
+  assign copy_wr      = rbuf_decode(copy_wr_en_i, copy_wr_idx_i);
   assign rbuf_wr_en   = rbuf_wr_en_i || copy_wr_en_i;
-  assign rbuf_wr_idx  = rbuf_wr_en_i ? rbuf_wr_idx_i : copy_wr_idx_i;
-  assign rbuf_wr_data = rbuf_wr_en_i ? rbuf_wr_data_i : copy_wr_data_i;
-  assign rbuf_wr_err  = rbuf_wr_en_i && rbuf_wr_err_i;
+  assign rbuf_wr_idx  = copy_wr_en_i ? copy_wr_idx_i : rbuf_wr_idx_i;
+  assign rbuf_wr_data = copy_wr_en_i ? copy_wr_data_i : rbuf_wr_data_i;
 
   // Split failed answers into reads and writes
   logic [RBUF_ENTRIES-1:0] rd_failed;
@@ -112,8 +133,9 @@ module plc_resp_sched
         rd_void_q[rd_alloc_idx_i] <= rd_alloc_err_i;
         rd_len_q[rd_alloc_idx_i] <= rd_alloc_len_i;
       end
-      if (rbuf_wr_en) rd_error_q[rbuf_wr_idx] <= rbuf_wr_err;
       for (int i = 0; i < RBUF_ENTRIES; i++) begin
+        if (near_wr[i]) rd_error_q[i] <= rbuf_wr_err_i;
+        if (copy_wr[i]) rd_error_q[i] <= 1'b0;
         if (rd_failed[i]) begin
           rd_error_q[i] <= 1'b1;
           rd_void_q[i]  <= 1'b1;
@@ -126,15 +148,13 @@ module plc_resp_sched
   logic [RBUF_ENTRIES-1:0]           rd_set_ready;
   logic                              rd_issue;
   logic [  RBUF_IDX_W-1:0]           rd_issue_idx;
+  logic [RBUF_ENTRIES-1:0]           rd_issue_vec;
   logic [RBUF_ENTRIES-1:0]           rd_head;
   logic                              rd_pick_valid;
   logic [  RBUF_IDX_W-1:0]           rd_pick_idx;
   logic [RBUF_ENTRIES-1:0][ID_W-1:0] rd_entry_id;
 
-  always_comb begin
-    rd_set_ready = rd_failed;
-    if (rbuf_wr_en) rd_set_ready[rbuf_wr_idx] = 1'b1;
-  end
+  assign rd_set_ready = rd_failed | near_wr | copy_wr;
 
   plc_resp_order #(
       .ENTRIES(RBUF_ENTRIES),
@@ -149,6 +169,7 @@ module plc_resp_sched
       .set_ready_i  (rd_set_ready),
       .issue_valid_i(rd_issue),
       .issue_idx_i  (rd_issue_idx),
+      .issue_vec_i  (rd_issue_vec),
       .head_o       (rd_head),
       .pick_valid_o (rd_pick_valid),
       .pick_idx_o   (rd_pick_idx),
@@ -175,25 +196,32 @@ module plc_resp_sched
   logic [      ID_W-1:0] burst_id_q;
 
   // Choose this cycle's beat source
-  logic                  credit;
-  logic                  bypass;
-  logic                  burst_beat;
-  logic                  pick;
-  logic                  pick_illegal;
-  logic                  pick_void;
-  logic [           7:0] pick_len;
+  // A near beat for the head of its ID bypasses the buffer only when nothing else is
+  // ready, so the pick and the bypass never coincide and the pick needs no late input.
+  // Copied lines never bypass, because the copy port is kept out of this cone.
+  logic                    credit;
+  logic                    bypass_open;
+  logic [RBUF_ENTRIES-1:0] bypass_vec;
+  logic                    bypass;
+  logic                    burst_beat;
+  logic                    pick;
+  logic                    pick_illegal;
+  logic                    pick_void;
+  logic [             7:0] pick_len;
 
   assign credit = 32'(r_occ_q) + 32'(inflight_q) < R_SLOTS;
-  assign bypass = rbuf_wr_en && rd_head[rbuf_wr_idx] && !inflight_q && !burst_q &&
-                  !rd_pick_valid && r_occ_q < OCC_W'(R_SLOTS);
+  assign bypass_open = !inflight_q && !burst_q && !rd_pick_valid && r_occ_q < OCC_W'(R_SLOTS);
+  assign bypass_vec = near_wr & rd_head & {RBUF_ENTRIES{bypass_open}};
+  assign bypass = bypass_vec != '0;
   assign burst_beat = burst_q && credit;
-  assign pick = !bypass && !burst_q && rd_pick_valid && credit;
+  assign pick = !burst_q && rd_pick_valid && credit;
   assign pick_illegal = rd_illegal_q[rd_pick_idx];
   assign pick_void = rd_void_q[rd_pick_idx];
   assign pick_len = rd_len_q[rd_pick_idx];
 
   assign rd_issue = bypass || pick;
-  assign rd_issue_idx = bypass ? rbuf_wr_idx : rd_pick_idx;
+  assign rd_issue_idx = rd_pick_valid ? rd_pick_idx : rbuf_wr_idx_i;
+  assign rd_issue_vec = rbuf_decode(pick, rd_pick_idx) | bypass_vec;
 
   // Response buffer
   logic [DATA_W-1:0] rbuf_rd_data;
@@ -249,39 +277,47 @@ module plc_resp_sched
   end
 
   // Shift the output queue and push the new beat
+  // The beat is written into the first free slot in every cycle and only the count
+  // depends on the bypass. Stage B and the bypass never push together, so the beat
+  // source is chosen by inflight_q, and a slot past the count holds no beat.
   logic                  r_push;
+  logic [    ID_W-1:0]   bypass_id;
   r_beat_t               r_push_beat;
   r_beat_t [R_SLOTS-1:0] r_slot_d;
+  logic    [  OCC_W-1:0] r_free;
   logic    [  OCC_W-1:0] r_occ_d;
 
   assign r_push = inflight_q || bypass;
 
   always_comb begin
-    r_push_beat.idx  = inflight_idx_q;
-    r_push_beat.id   = inflight_id_q;
-    r_push_beat.data = inflight_ram_q ? rbuf_rd_data : '0;
-    r_push_beat.resp = inflight_resp_q;
-    r_push_beat.last = inflight_last_q;
-    if (bypass) begin
-      r_push_beat.idx  = rbuf_wr_idx;
-      r_push_beat.id   = rd_entry_id[rbuf_wr_idx];
-      r_push_beat.data = rbuf_wr_data;
-      r_push_beat.resp = rbuf_wr_err ? RESP_SLVERR : RESP_OKAY;
-      r_push_beat.last = 1'b1;
+    bypass_id = '0;
+    for (int i = 0; i < RBUF_ENTRIES; i++) bypass_id |= rd_entry_id[i] & {ID_W{near_wr[i]}};
+  end
+
+  always_comb begin
+    r_push_beat.idx  = rbuf_wr_idx_i;
+    r_push_beat.id   = bypass_id;
+    r_push_beat.data = rbuf_wr_data_i;
+    r_push_beat.resp = rbuf_wr_err_i ? RESP_SLVERR : RESP_OKAY;
+    r_push_beat.last = 1'b1;
+    if (inflight_q) begin
+      r_push_beat.idx  = inflight_idx_q;
+      r_push_beat.id   = inflight_id_q;
+      r_push_beat.data = inflight_ram_q ? rbuf_rd_data : '0;
+      r_push_beat.resp = inflight_resp_q;
+      r_push_beat.last = inflight_last_q;
     end
   end
 
   always_comb begin
     r_slot_d = r_slot_q;
-    r_occ_d  = r_occ_q;
+    r_free   = r_occ_q;
     if (r_pop) begin
       for (int i = 0; i < R_SLOTS - 1; i++) r_slot_d[i] = r_slot_q[i+1];
-      r_occ_d = r_occ_q - OCC_W'(1);
+      r_free = r_occ_q - OCC_W'(1);
     end
-    if (r_push) begin
-      r_slot_d[r_occ_d] = r_push_beat;
-      r_occ_d = r_occ_d + OCC_W'(1);
-    end
+    if (32'(r_free) < R_SLOTS) r_slot_d[r_free] = r_push_beat;
+    r_occ_d = r_free + OCC_W'(r_push);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,6 +356,7 @@ module plc_resp_sched
   logic                             wr_pick_valid;
   logic [  WDB_IDX_W-1:0]           wr_pick_idx;
   logic [WDB_ENTRIES-1:0][ID_W-1:0] wr_entry_id;
+  logic [WDB_ENTRIES-1:0]           wr_issue_vec;
 
   assign wr_ready_at_alloc = wr_alloc_valid_i && wr_alloc_err_i && wr_drained_i &&
                              wr_drained_idx_i == wr_alloc_idx_i;
@@ -328,6 +365,10 @@ module plc_resp_sched
     wr_set_ready = wr_failed;
     if (wr_ack_valid_i) wr_set_ready[wr_ack_idx_i] = 1'b1;
     if (wr_drained_i && !wr_ready_at_alloc) wr_set_ready[wr_drained_idx_i] = 1'b1;
+  end
+
+  always_comb begin
+    for (int i = 0; i < WDB_ENTRIES; i++) wr_issue_vec[i] = b_load && wr_pick_idx == WDB_IDX_W'(i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -355,6 +396,7 @@ module plc_resp_sched
       .set_ready_i  (wr_set_ready),
       .issue_valid_i(b_load),
       .issue_idx_i  (wr_pick_idx),
+      .issue_vec_i  (wr_issue_vec),
       .head_o       (wr_head),
       .pick_valid_o (wr_pick_valid),
       .pick_idx_o   (wr_pick_idx),
@@ -410,8 +452,10 @@ module plc_resp_sched
   `PLC_ASSERT(a_r_queue_bound, 32'(r_occ_q) <= R_SLOTS)
   `PLC_ASSERT(a_r_queue_overflow, !(r_push && !r_pop && 32'(r_occ_q) == R_SLOTS))
   `PLC_ASSERT(a_r_sources, !(inflight_q && bypass))
+  `PLC_ASSERT(a_r_one_issue, !(pick && bypass))
   `PLC_ASSERT(a_rbuf_one_writer, !(rbuf_wr_en_i && copy_wr_en_i))
   `PLC_ASSERT(a_rbuf_legal_only, rbuf_wr_en |-> !rd_illegal_q[rbuf_wr_idx])
+  `PLC_ASSERT(a_bypass_head, bypass |-> rd_head[rbuf_wr_idx_i] && rbuf_wr_en_i)
   `PLC_ASSERT(a_ack_legal_only, wr_ack_valid_i |-> !wr_error_q[wr_ack_idx_i])
   `PLC_ASSERT(
       a_failed_apart,
