@@ -206,8 +206,8 @@ module plc_resp_order
   `PLC_ASSERT(a_tail_matches,
               issue_closes_id |-> busy_q[issue_id] && tail_q[issue_id] == issue_idx_i)
   `PLC_ASSERT(a_tail_last, alloc_link |-> !has_next_q[alloc_tail] && pending_q[alloc_tail])
-  `PLC_ASSERT(a_behind_same_id, alloc_valid_i |-> alloc_behind_issue == (issue_closes_id &&
-                                issue_id == alloc_id_i))
+  `PLC_ASSERT(a_behind_same_id,
+              alloc_valid_i |-> alloc_behind_issue == (issue_closes_id && issue_id == alloc_id_i))
   `PLC_ASSERT(a_pick_eligible, pick_valid_o |-> eligible[pick_idx_o])
   `PLC_ASSERT(a_not_both, !(alloc_valid_i && issue_valid_i && alloc_idx_i == issue_idx_i))
 

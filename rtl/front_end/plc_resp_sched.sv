@@ -184,16 +184,16 @@ module plc_resp_sched
   assign r_pop = r_occ_q != '0 && s_axi_rready_i;
 
   // Stage B register and illegal burst state
-  logic                  inflight_q;
-  logic [RBUF_IDX_W-1:0] inflight_idx_q;
-  logic [      ID_W-1:0] inflight_id_q;
-  logic [           1:0] inflight_resp_q;
-  logic                  inflight_last_q;
-  logic                  inflight_ram_q;
-  logic                  burst_q;
-  logic [           7:0] burst_left_q;
-  logic [RBUF_IDX_W-1:0] burst_idx_q;
-  logic [      ID_W-1:0] burst_id_q;
+  logic                    inflight_q;
+  logic [  RBUF_IDX_W-1:0] inflight_idx_q;
+  logic [        ID_W-1:0] inflight_id_q;
+  logic [             1:0] inflight_resp_q;
+  logic                    inflight_last_q;
+  logic                    inflight_ram_q;
+  logic                    burst_q;
+  logic [             7:0] burst_left_q;
+  logic [  RBUF_IDX_W-1:0] burst_idx_q;
+  logic [        ID_W-1:0] burst_id_q;
 
   // Choose this cycle's beat source
   // A near beat for the head of its ID bypasses the buffer only when nothing else is
@@ -281,7 +281,7 @@ module plc_resp_sched
   // depends on the bypass. Stage B and the bypass never push together, so the beat
   // source is chosen by inflight_q, and a slot past the count holds no beat.
   logic                  r_push;
-  logic [    ID_W-1:0]   bypass_id;
+  logic    [   ID_W-1:0] bypass_id;
   r_beat_t               r_push_beat;
   r_beat_t [R_SLOTS-1:0] r_slot_d;
   logic    [  OCC_W-1:0] r_free;

@@ -606,9 +606,9 @@ module plc_near_sched
   end
 
   assign m_near_wvalid_o = (w_count_q != '0);
-  assign m_near_wdata_o = wdata_q[w_head_q];
-  assign m_near_wstrb_o = wstrb_q[w_head_q];
-  assign m_near_wlast_o = 1'b1;
+  assign m_near_wdata_o  = wdata_q[w_head_q];
+  assign m_near_wstrb_o  = wstrb_q[w_head_q];
+  assign m_near_wlast_o  = 1'b1;
 
   // Deliver read data
   // The response buffer path is timing critical, so its entry is selected from a decoded
@@ -721,8 +721,9 @@ module plc_near_sched
   `PLC_ASSERT(a_b_known_id,
               m_near_bvalid_i |-> wr_busy_q[b_id] && m_near_bid_i < NEAR_ID_W'(NEAR_WR_MAX))
   `PLC_ASSERT(a_r_single_beat, m_near_rvalid_i |-> m_near_rlast_i)
-  `PLC_ASSERT(a_r_rbuf_flag, m_near_rvalid_i |-> r_to_rbuf == (r_track.buffer == NBUF_RBUF) &&
-                             r_rbuf_idx == r_track.index)
+  `PLC_ASSERT(
+      a_r_rbuf_flag,
+      m_near_rvalid_i |-> r_to_rbuf == (r_track.buffer == NBUF_RBUF) && r_rbuf_idx == r_track.index)
   `PLC_ASSERT(a_pick_free, rd_pick_ok_q |-> !rd_busy_q[rd_pick_q])
   `PLC_ASSERT(a_read_pick_ready,
               (rd_oldest & ~rd_ready) == '0 && (rd_ready != '0) == (rd_oldest != '0))
