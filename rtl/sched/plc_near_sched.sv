@@ -201,7 +201,6 @@ module plc_near_sched
   // Outstanding read and write tables
   logic [NEAR_RD_MAX-1:0] rd_busy_q;
   track_t rd_track_q[NEAR_RD_MAX];
-  logic [NEAR_RD_MAX-1:0] rd_to_rbuf_q;
   logic [NEAR_WR_MAX-1:0] wr_busy_q;
   track_t wr_track_q[NEAR_WR_MAX];
   logic [RD_ID_W-1:0] rd_pick_q;
@@ -483,10 +482,7 @@ module plc_near_sched
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_rd) begin
-      rd_track_q[rd_pick_q]   <= cand_rd;
-      rd_to_rbuf_q[rd_pick_q] <= cand_rd.buffer == NBUF_RBUF;
-    end
+    if (issue_rd) rd_track_q[rd_pick_q] <= cand_rd;
     if (issue_wr) wr_track_q[wr_pick_q] <= cand_wr;
   end
 
@@ -611,37 +607,8 @@ module plc_near_sched
   assign m_near_wlast_o  = 1'b1;
 
   // Deliver read data
-  // The response buffer path is timing critical, so its entry is selected from a decoded
-  // RID with an AND-OR, and whether it is a response buffer read is stored as its own bit.
-  localparam int unsigned RID_LOW_W = RD_ID_W / 2;
-
-  logic [2**RID_LOW_W-1:0] r_id_low;
-  logic [2**(RD_ID_W-RID_LOW_W)-1:0] r_id_high;
-  logic [NEAR_RD_MAX-1:0] r_sel;
-  logic r_to_rbuf;
-  logic [BUF_IDX_W-1:0] r_rbuf_idx;
-
-  always_comb begin
-    for (int i = 0; i < 2 ** RID_LOW_W; i++) r_id_low[i] = r_id[RID_LOW_W-1:0] == RID_LOW_W'(i);
-    for (int i = 0; i < 2 ** (RD_ID_W - RID_LOW_W); i++) begin
-      r_id_high[i] = r_id[RD_ID_W-1:RID_LOW_W] == (RD_ID_W - RID_LOW_W)'(i);
-    end
-    for (int i = 0; i < NEAR_RD_MAX; i++) begin
-      r_sel[i] = r_id_high[i>>RID_LOW_W] && r_id_low[i%(2**RID_LOW_W)];
-    end
-  end
-
-  always_comb begin
-    r_to_rbuf  = 1'b0;
-    r_rbuf_idx = '0;
-    for (int i = 0; i < NEAR_RD_MAX; i++) begin
-      r_to_rbuf |= r_sel[i] && rd_to_rbuf_q[i];
-      r_rbuf_idx |= rd_track_q[i].index & {BUF_IDX_W{r_sel[i]}};
-    end
-  end
-
-  assign rbuf_wr_en_o = r_take && r_to_rbuf;
-  assign rbuf_wr_idx_o = RBUF_IDX_W'(r_rbuf_idx);
+  assign rbuf_wr_en_o = r_take && r_track.buffer == NBUF_RBUF;
+  assign rbuf_wr_idx_o = RBUF_IDX_W'(r_track.index);
   assign rbuf_wr_data_o = m_near_rdata_i;
   assign rbuf_wr_err_o = r_err;
   assign wbb_wr_en_o = r_take && r_track.buffer == NBUF_WBB;
@@ -721,9 +688,6 @@ module plc_near_sched
   `PLC_ASSERT(a_b_known_id,
               m_near_bvalid_i |-> wr_busy_q[b_id] && m_near_bid_i < NEAR_ID_W'(NEAR_WR_MAX))
   `PLC_ASSERT(a_r_single_beat, m_near_rvalid_i |-> m_near_rlast_i)
-  `PLC_ASSERT(
-      a_r_rbuf_flag,
-      m_near_rvalid_i |-> r_to_rbuf == (r_track.buffer == NBUF_RBUF) && r_rbuf_idx == r_track.index)
   `PLC_ASSERT(a_pick_free, rd_pick_ok_q |-> !rd_busy_q[rd_pick_q])
   `PLC_ASSERT(a_read_pick_ready,
               (rd_oldest & ~rd_ready) == '0 && (rd_ready != '0) == (rd_oldest != '0))
