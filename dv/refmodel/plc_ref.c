@@ -134,6 +134,8 @@ static struct {
   uint64_t armed[MAX_ARMED];
   int armed_count;
   int repairs_pending;
+  int repair_set[MAX_ARMED];
+  uint64_t repair_tag[MAX_ARMED];
 } model;
 
 // Small helpers
@@ -641,7 +643,6 @@ static void evict_entry(int set_index, int way, int mode) {
     model.count.lines_unused += (uint32_t)popcount64(present & ~used);
   }
   model.count.hole_slots += (uint32_t)popcount64(present);
-  if (entry->repair) model.repairs_pending--;
 
   // Write back or drop dirty lines, never the failed data of a far read error
   for (line = 0; line < model.sb_lines; line++) {
@@ -692,7 +693,11 @@ static void fetch_lines(entry_t *entry, int set_index, uint64_t lines) {
     if (!((lines >> line) & 1)) continue;
     if (!take_armed(line_address(entry->tag, set_index, line))) continue;
     entry->failed |= 1ull << line;
-    if (!entry->repair) model.repairs_pending++;
+    if (!entry->repair && model.repairs_pending < MAX_ARMED) {
+      model.repair_set[model.repairs_pending] = set_index;
+      model.repair_tag[model.repairs_pending] = entry->tag;
+      model.repairs_pending++;
+    }
     entry->repair = 1;
   }
 }
@@ -974,21 +979,34 @@ void plc_ref_fail_far_read(int64_t line_addr) {
 int plc_ref_repair(int set_index, int64_t tag) {
   set_t *set = set_get(set_index);
   event_t event;
+  int pending;
   int way;
 
-  for (way = 0; way < model.tags; way++)
-    if (set->way[way].valid && set->way[way].tag == (uint64_t)tag && set->way[way].repair) break;
-  if (way == model.tags) return 0;
+  // Take the oldest repair still owed to this super-block
+  for (pending = 0; pending < model.repairs_pending; pending++)
+    if (model.repair_set[pending] == set_index && model.repair_tag[pending] == (uint64_t)tag)
+      break;
+  if (pending == model.repairs_pending) return 0;
+  model.repairs_pending--;
+  for (; pending < model.repairs_pending; pending++) {
+    model.repair_set[pending] = model.repair_set[pending + 1];
+    model.repair_tag[pending] = model.repair_tag[pending + 1];
+  }
 
-  // Evict the whole super-block as the only victim
   memset(&event, 0, sizeof(event));
   event.kind = TRACE_REPAIR;
   event.set = set_index;
-  event.tag = set->way[way].tag;
-  event.start = set->way[way].start;
-  event_add_victim(&event, &set->way[way]);
-  evict_entry(set_index, way, EVICT_REPAIR);
-  rank_compact(set);
+  event.tag = (uint64_t)tag;
+
+  // Evict the resident with the tag as the only victim, or nothing once it has left
+  for (way = 0; way < model.tags; way++)
+    if (set->way[way].valid && set->way[way].tag == (uint64_t)tag) break;
+  if (way < model.tags) {
+    event.start = set->way[way].start;
+    event_add_victim(&event, &set->way[way]);
+    evict_entry(set_index, way, EVICT_REPAIR);
+    rank_compact(set);
+  }
   queue_push(&model.events, &event);
   return 1;
 }

@@ -108,6 +108,10 @@ package tb_test_pkg;
         tb_err_far_read_test t = new(name, env);
         test = t;
       end
+      "r6_evict_failed": begin
+        tb_r6_evict_failed_test t = new(name, env);
+        test = t;
+      end
       "err_reset": begin
         tb_err_reset_test t = new(name, env);
         test = t;

@@ -13,8 +13,10 @@ class tb_error_scoreboard extends tb_scoreboard;
   int undefined_from[longint][$];
   int full_writes[longint][$];
 
-  // Repair steps traced, and the far read errors armed in both models
+  // Repair steps traced, those that found their super-block gone, and the far read errors
+  // armed in both models
   int repairs;
+  int repairs_empty;
   bit [47:0] far_read_faults[$];
 
   // Near read errors on hits, by near line, not yet answered upstream
@@ -38,6 +40,7 @@ class tb_error_scoreboard extends tb_scoreboard;
     undefined_from.delete();
     full_writes.delete();
     repairs = 0;
+    repairs_empty = 0;
     far_read_faults.delete();
     near_line_of.delete();
     near_errors_open.delete();
@@ -243,6 +246,7 @@ class tb_error_scoreboard extends tb_scoreboard;
     end
     trace_count++;
     repairs++;
+    if (t.evict_mask == '0) repairs_empty++;
     dut_traces.push_back(bits);
     if (int'(t.order) < fed || int'(t.order) > entries.size()) begin
       fail($sformatf(
@@ -793,6 +797,76 @@ class tb_err_far_read_test extends tb_error_test;
     env.wait_idle();
 
     more_traffic(24, 4, 600);
+    close_errors();
+  endtask
+
+endclass
+
+class tb_r6_evict_failed_test extends tb_error_test;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Far writes of one line so far
+  function int far_writes(int tag, int set, int line);
+    return env.far_mem.writes_to(line_addr(tag, set, line));
+  endfunction
+
+  // A super-block miss fails line 7, and a partial write makes that line dirty without
+  // changing it. Eight more tags then fill the set while the fill is still out, so the last
+  // of them evicts the super-block ahead of its repair. The eviction must write back the
+  // other dirty lines and never line 7, and far memory must still hold the old line 7.
+  task body();
+    int set;
+    int tag;
+    int order;
+    int stale;
+    bit [511:0] full_data;
+
+    if (!needs_default_lines()) return;
+    set = 24;
+    tag = 9;
+    set_irq_enable(32'h2);
+    env.set_default_fp(lines(0, 15));
+    env.far_mem.read_latency = 400;
+
+    // Fill with a failing line 7 and writes to it and to two other lines
+    phase("fill with a far read error on line 7");
+    esb.fail_far_read(env.addr_of(tag, set, 7));
+    read_at(tag, set, 0, 1, order);
+    write_at(tag, set, 7, 2, rng.line(), 64'h00FF_00FF_00FF_00FF, order);
+    full_data = rng.line();
+    write_at(tag, set, 12, 3, full_data, '1, order);
+    write_at(tag, set, 10, 4, rng.line(), rng.strobes(), order);
+
+    // Fill the remaining ways, then evict the failed super-block before its repair
+    phase("evict the super-block before its repair");
+    for (int t = 1; t <= TAGS; t++) read_at(tag + t, set, 0, 5, order);
+    check(env.far_mem.read_errors == 0, "far read error given before the eviction was decided");
+    env.drain();
+    env.far_mem.read_latency = 150;
+
+    // Repair found nothing to evict, and only the good dirty lines went to far memory
+    phase("repair and write-backs");
+    check(env.far_mem.read_errors == 1, "far read error not given");
+    check(esb.repairs == 1, $sformatf("%0d repair steps traced, expected 1", esb.repairs));
+    check(esb.repairs_empty == 1, "the repair step still found the super-block resident");
+    stale = far_writes(tag, set, 7);
+    check(stale == 0, $sformatf("failed line 7 written back %0d times", stale));
+    check(far_writes(tag, set, 12) == 1, "full write to line 12 not written back once");
+    check(far_writes(tag, set, 10) == 1, "partial write to line 10 not written back once");
+    expect_error_counts();
+
+    // Read the super-block again, line 7 from the old far data
+    phase("read back after the repair");
+    read_at(tag, set, 7, 6, order);
+    read_at(tag, set, 12, 6, order);
+    read_at(tag, set, 10, 6, order);
+    read_at(tag, set, 3, 6, order);
+    env.wait_idle();
+    check(esb.slverr_writes == 1, $sformatf("%0d writes answered SLVERR, expected 1",
+                                            esb.slverr_writes));
     close_errors();
   endtask
 
