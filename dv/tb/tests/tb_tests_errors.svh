@@ -865,8 +865,8 @@ class tb_r6_evict_failed_test extends tb_error_test;
     read_at(tag, set, 10, 6, order);
     read_at(tag, set, 3, 6, order);
     env.wait_idle();
-    check(esb.slverr_writes == 1, $sformatf("%0d writes answered SLVERR, expected 1",
-                                            esb.slverr_writes));
+    check(esb.slverr_writes == 1, $sformatf(
+          "%0d writes answered SLVERR, expected 1", esb.slverr_writes));
     close_errors();
   endtask
 
