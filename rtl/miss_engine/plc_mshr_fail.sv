@@ -5,43 +5,54 @@
 module plc_mshr_fail
   import plc_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                alloc_i,
-    input  logic        [MSHR_W-1:0]            alloc_idx_i,
-    input  logic        [ MSHRS-1:0]            live_i,
-    input  logic        [ MSHRS-1:0][MSHRS-1:0] older_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   alloc_i,
+    input  logic        [   MSHR_W-1:0]            alloc_idx_i,
+    // Only the super-block and fetched lines of a new operation are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mshr_alloc_t                            alloc_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [    MSHRS-1:0]            live_i,
+    input  logic        [    MSHRS-1:0][MSHRS-1:0] older_i,
     // Each unit reads only its own fields of the operation
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mshr_alloc_t [ MSHRS-1:0]            op_i,
+    input  mshr_alloc_t [    MSHRS-1:0]            op_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // far read errors
-    input  logic                                fill_err_i,
-    input  logic        [MSHR_W-1:0]            fill_mshr_i,
-    input  logic        [LINE_W-1:0]            fill_line_i,
+    input  logic                                   fill_err_i,
+    input  logic        [   MSHR_W-1:0]            fill_mshr_i,
+    input  logic        [   LINE_W-1:0]            fill_line_i,
     // decision-time checks at stages 3 and 4
-    input  cam_query_t                          s3_query_i,
-    output logic                                s3_failed_o,
-    input  cam_query_t                          s4_query_i,
-    output logic                                s4_failed_o,
-    input  logic                                full_valid_i,
-    input  cam_query_t                          full_i,
+    input  cam_query_t                             s3_query_i,
+    output logic                                   s3_failed_o,
+    input  cam_query_t                             s4_query_i,
+    output logic                                   s4_failed_o,
+    input  logic                                   full_valid_i,
+    input  cam_query_t                             full_i,
     // release-time check of a held request
-    input  logic        [MSHR_W-1:0]            rel_mshr_i,
-    input  cam_query_t                          rel_i,
-    output logic                                rel_failed_o,
-    input  logic                                rel_full_i,
+    input  logic        [   MSHR_W-1:0]            rel_mshr_i,
+    input  cam_query_t                             rel_i,
+    output logic                                   rel_failed_o,
+    input  logic                                   rel_full_i,
     // retirement into a record
-    input  logic        [ MSHRS-1:0]            retire_i,
-    output logic        [ MSHRS-1:0]            block_o,
+    input  logic        [    MSHRS-1:0]            retire_i,
+    output logic        [    MSHRS-1:0]            block_o,
     // repair steps
-    output logic                                repair_valid_o,
-    output repair_req_t                         repair_o,
-    input  logic                                repair_ready_i,
-    input  logic                                repair_done_i,
-    input  logic        [MSHR_W-1:0]            repair_done_idx_i,
-    input  logic        [MSHR_W-1:0]            repair_idx_i,
-    output line_vec_t                           repair_drop_o
+    output logic                                   repair_valid_o,
+    output repair_req_t                            repair_o,
+    input  logic                                   repair_ready_i,
+    input  logic                                   repair_done_i,
+    input  logic        [   MSHR_W-1:0]            repair_done_idx_i,
+    input  logic        [   MSHR_W-1:0]            repair_idx_i,
+    output line_vec_t                              repair_drop_o,
+    // failed lines that evictions must not write back
+    input  logic        [    SET_W-1:0]            group_set_i,
+    input  logic        [     TAGS-1:0][TAG_W-1:0] group_tag_i,
+    output line_vec_t   [     TAGS-1:0]            group_drop_o,
+    output logic                                   late_drop_valid_o,
+    output logic        [SB_ADDR_W-1:0]            late_drop_sb_o,
+    output logic        [   LINE_W-1:0]            late_drop_line_o
 );
 
   // Failure state of live MSHRs. The fail vectors name the lines whose held requests are
@@ -53,11 +64,18 @@ module plc_mshr_fail
   line_vec_t [MSHRS-1:0] full_q;
   logic [MSHRS-1:0] failed_q;
 
+  // Write-back drops. A failed line is dropped from evictions until a full write or a later
+  // miss that fetches the line again gives it defined data. A refetched line still answers
+  // SLVERR on hits, so these vectors are kept apart from dfail.
+  line_vec_t [MSHRS-1:0] wfail_q;
+  line_vec_t [MSHRS-1:0] fresh_q;
+
   // One repair record per MSHR index
   logic [MSHRS-1:0] rec_valid_q;
   logic [MSHRS-1:0] rec_sent_q;
   logic [MSHRS-1:0][SB_ADDR_W-1:0] rec_sb_q;
   line_vec_t [MSHRS-1:0] rec_dfail_q;
+  line_vec_t [MSHRS-1:0] rec_wfail_q;
 
   // Super-blocks of the live operations
   logic [MSHRS-1:0][SB_ADDR_W-1:0] own_sb;
@@ -121,7 +139,38 @@ module plc_mshr_fail
   assign repair_o.tag = rec_sb_q[send_idx][SB_ADDR_W-1:SET_W];
   assign repair_o.set = rec_sb_q[send_idx][SET_W-1:0];
   assign repair_o.record = send_idx;
-  assign repair_drop_o = rec_dfail_q[repair_idx_i];
+  assign repair_drop_o = rec_wfail_q[repair_idx_i];
+
+  // Look up the drops of every victim in a group
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      logic [SB_ADDR_W-1:0] victim_sb;
+      victim_sb = {group_tag_i[t], group_set_i};
+      group_drop_o[t] = '0;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (live_i[m] && own_sb[m] == victim_sb) group_drop_o[t] |= wfail_q[m];
+        if (rec_valid_q[m] && rec_sb_q[m] == victim_sb) group_drop_o[t] |= rec_wfail_q[m];
+      end
+    end
+  end
+
+  // Pass on failures that arrive after the eviction of their line was decided
+  logic late_drop;
+
+  assign late_drop = fill_err_i && !full_q[fill_mshr_i][fill_line_i] &&
+      !(full_valid_i && full_i.sb == own_sb[fill_mshr_i] && full_i.line == fill_line_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) late_drop_valid_o <= 1'b0;
+    else late_drop_valid_o <= late_drop;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (late_drop) begin
+      late_drop_sb_o   <= own_sb[fill_mshr_i];
+      late_drop_line_o <= fill_line_i;
+    end
+  end
 
   // Update failure state
   line_vec_t fill_bit;
@@ -130,6 +179,10 @@ module plc_mshr_fail
   assign fill_bit = line_vec_t'(1) << fill_line_i;
   assign full_bit = line_vec_t'(1) << full_i.line;
 
+  logic [SB_ADDR_W-1:0] alloc_sb;
+
+  assign alloc_sb = {alloc_op_i.tag, alloc_op_i.set};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_q <= '0;
@@ -137,34 +190,53 @@ module plc_mshr_fail
       dfail_q <= '0;
       full_q <= '0;
       failed_q <= '0;
+      wfail_q <= '0;
+      fresh_q <= '0;
       rec_valid_q <= '0;
       rec_sent_q <= '0;
       rec_sb_q <= '0;
       rec_dfail_q <= '0;
+      rec_wfail_q <= '0;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         line_vec_t fail_d;
         line_vec_t nb_fail_d;
         line_vec_t dfail_d;
         line_vec_t full_d;
+        line_vec_t wfail_d;
+        line_vec_t fresh_d;
+        logic refetch;
         logic hit_own;
         logic hit_nb;
         fail_d = fail_q[m];
         nb_fail_d = nb_fail_q[m];
         dfail_d = dfail_q[m];
         full_d = full_q[m];
+        wfail_d = wfail_q[m];
+        fresh_d = fresh_q[m];
+
+        // A younger miss that fetches lines of this super-block again defines them
+        refetch = alloc_i && alloc_idx_i != MSHR_W'(m) && alloc_sb == own_sb[m];
+        if (refetch && live_i[m]) begin
+          fresh_d = fresh_d | alloc_op_i.fetch;
+          wfail_d = wfail_d & ~alloc_op_i.fetch;
+        end
 
         // Mark the failed line here and in younger operations that move it
         if (fill_err_i && live_i[m] && (MSHR_W'(m) == fill_mshr_i || older_i[m][fill_mshr_i])) begin
           if (own_sb[m] == own_sb[fill_mshr_i]) fail_d = fail_d | fill_bit;
           if (nb_valid[m] && nb_sb[m] == own_sb[fill_mshr_i]) nb_fail_d = nb_fail_d | fill_bit;
-          if (MSHR_W'(m) == fill_mshr_i) dfail_d = dfail_d | (fill_bit & ~full_d);
+          if (MSHR_W'(m) == fill_mshr_i) begin
+            dfail_d = dfail_d | (fill_bit & ~full_d);
+            wfail_d = wfail_d | (fill_bit & ~full_d & ~fresh_d);
+          end
         end
 
         // A decided full write ends the failure for later decisions and the repair
         if (full_valid_i && live_i[m] && own_sb[m] == full_i.sb) begin
           full_d  = full_d | full_bit;
           dfail_d = dfail_d & ~full_bit;
+          wfail_d = wfail_d & ~full_bit;
         end
 
         // A released full write ends it for requests held after it
@@ -179,17 +251,29 @@ module plc_mshr_fail
         nb_fail_q[m] <= nb_fail_d;
         dfail_q[m] <= dfail_d;
         full_q[m] <= full_d;
+        wfail_q[m] <= wfail_d;
+        fresh_q[m] <= fresh_d;
         if (fill_err_i && MSHR_W'(m) == fill_mshr_i) failed_q[m] <= 1'b1;
 
         // Records
-        if (full_valid_i && rec_valid_q[m] && rec_sb_q[m] == full_i.sb) begin
-          rec_dfail_q[m] <= rec_dfail_q[m] & ~full_bit;
+        begin
+          line_vec_t rec_wfail_d;
+          rec_wfail_d = rec_wfail_q[m];
+          if (full_valid_i && rec_valid_q[m] && rec_sb_q[m] == full_i.sb) begin
+            rec_dfail_q[m] <= rec_dfail_q[m] & ~full_bit;
+            rec_wfail_d = rec_wfail_d & ~full_bit;
+          end
+          if (alloc_i && rec_valid_q[m] && rec_sb_q[m] == alloc_sb) begin
+            rec_wfail_d = rec_wfail_d & ~alloc_op_i.fetch;
+          end
+          rec_wfail_q[m] <= rec_wfail_d;
         end
         if (retire_i[m] && failed_q[m]) begin
           rec_valid_q[m] <= 1'b1;
           rec_sent_q[m]  <= 1'b0;
           rec_sb_q[m]    <= own_sb[m];
           rec_dfail_q[m] <= dfail_d;
+          rec_wfail_q[m] <= wfail_d;
         end
 
         if (alloc_i && alloc_idx_i == MSHR_W'(m)) begin
@@ -198,6 +282,8 @@ module plc_mshr_fail
           dfail_q[m] <= '0;
           full_q[m] <= '0;
           failed_q[m] <= 1'b0;
+          wfail_q[m] <= '0;
+          fresh_q[m] <= '0;
         end
       end
       if (repair_valid_o && repair_ready_i) rec_sent_q[send_idx] <= 1'b1;
@@ -206,8 +292,19 @@ module plc_mshr_fail
   end
 
   // Check records and errors
+  logic drops_failed;
+
+  always_comb begin
+    drops_failed = 1'b1;
+    for (int m = 0; m < MSHRS; m++) begin
+      if ((wfail_q[m] & ~dfail_q[m]) != '0) drops_failed = 1'b0;
+      if ((rec_wfail_q[m] & ~rec_dfail_q[m]) != '0) drops_failed = 1'b0;
+    end
+  end
+
   `PLC_ASSERT(a_fill_err_live, fill_err_i |-> live_i[fill_mshr_i])
   `PLC_ASSERT(a_record_free, (retire_i & failed_q & rec_valid_q) == '0)
+  `PLC_ASSERT(a_drop_failed, drops_failed)
   `PLC_ASSERT(a_done_sent,
               repair_done_i |-> rec_valid_q[repair_done_idx_i] && rec_sent_q[repair_done_idx_i])
 

@@ -20,6 +20,12 @@ module plc_wb_engine
     output logic          [   GROUPS-1:0] grp_live_o,
     output logic          [   GROUPS-1:0] grp_read_o,
 
+    // Failed lines dropped from write-backs
+    input  line_vec_t     [     TAGS-1:0] group_drop_i,
+    input  logic                          late_drop_valid_i,
+    input  logic          [SB_ADDR_W-1:0] late_drop_sb_i,
+    input  logic          [   LINE_W-1:0] late_drop_line_i,
+
     // Far read look-ups
     input  logic                          fwd_query_valid_i,
     input  logic          [SB_ADDR_W-1:0] fwd_query_sb_i,
@@ -89,6 +95,8 @@ module plc_wb_engine
   logic [GROUPS-1:0][TAGS-1:0] dirty_victim_q;
   logic [GROUPS-1:0][TAGS-1:0][TAG_W-1:0] victim_tag_q;
   logic [PENDING_W-1:0] pending_q[GROUPS];
+  // Victim records, each with the dirty lines it has not yet written back
+  line_vec_t [GROUPS-1:0][TAGS-1:0] record_lines_q;
   logic free_found;
   logic [GROUP_W-1:0] free_group;
   logic group_take;
@@ -130,6 +138,15 @@ module plc_wb_engine
     end
   end
 
+  // Keep the dirty lines that are written back
+  line_vec_t [TAGS-1:0] kept_dirty;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      kept_dirty[t] = group_i.mask[t] ? group_i.victim[t].dirty & ~group_drop_i[t] : '0;
+    end
+  end
+
   // Store victim layouts for the read-out
   layout_t [TAGS-1:0] layout_in;
   layout_t [TAGS-1:0] layout_out;
@@ -138,7 +155,7 @@ module plc_wb_engine
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
-      layout_in[t] = '{group_i.victim[t].start, group_i.victim[t].present, group_i.victim[t].dirty};
+      layout_in[t] = '{group_i.victim[t].start, group_i.victim[t].present, kept_dirty[t]};
     end
   end
 
@@ -234,7 +251,7 @@ module plc_wb_engine
         SCAN_LOAD: begin
           start_q <= layout_out[victim_q].start;
           present_q <= layout_out[victim_q].present;
-          todo_q <= layout_out[victim_q].dirty;
+          todo_q <= layout_out[victim_q].dirty & record_lines_q[active_group_q][victim_q];
           state_q <= SCAN_LINES;
         end
         SCAN_LINES: begin
@@ -332,10 +349,22 @@ module plc_wb_engine
 
   assign near_valid_o = stage_c_valid_q;
 
-  // Victim records, each with the dirty lines it has not yet written back
-  line_vec_t [GROUPS-1:0][TAGS-1:0] record_lines_q;
   entry_info_t [WBB_ENTRIES-1:0] entry_info_q;
   entry_info_t b_info;
+  logic [GROUPS-1:0][TAGS-1:0] late_hit;
+
+  // Match a late failure against the groups that have not started their read-out. Only a
+  // group behind the failed miss in its set chain can match a line it still writes back,
+  // and its read-out starts after the miss has finished.
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int t = 0; t < TAGS; t++) begin
+        late_hit[g][t] = late_drop_valid_i && live_q[g] && !readout_done_q[g] &&
+            !(state_q != SCAN_IDLE && active_group_q == GROUP_W'(g)) &&
+            {victim_tag_q[g][t], group_set_q[g]} == late_drop_sb_i;
+      end
+    end
+  end
 
   assign b_info = entry_info_q[far_b_idx_i];
 
@@ -344,11 +373,12 @@ module plc_wb_engine
       record_lines_q <= '0;
     end else begin
       if (far_b_valid_i) record_lines_q[b_info.group][b_info.victim][b_info.line] <= 1'b0;
-      if (group_take) begin
+      for (int g = 0; g < GROUPS; g++) begin
         for (int t = 0; t < TAGS; t++) begin
-          record_lines_q[free_group][t] <= group_i.mask[t] ? group_i.victim[t].dirty : '0;
+          if (late_hit[g][t]) record_lines_q[g][t][late_drop_line_i] <= 1'b0;
         end
       end
+      if (group_take) record_lines_q[free_group] <= kept_dirty;
     end
   end
 
@@ -632,7 +662,7 @@ module plc_wb_engine
           live_q[g] <= 1'b1;
           readout_done_q[g] <= 1'b0;
           for (int t = 0; t < TAGS; t++) begin
-            dirty_victim_q[g][t] <= group_i.mask[t] && (group_i.victim[t].dirty != '0);
+            dirty_victim_q[g][t] <= kept_dirty[t] != '0;
           end
         end else if (readout_done_q[g] && pending_q[g] == '0) begin
           live_q[g] <= 1'b0;
@@ -646,6 +676,17 @@ module plc_wb_engine
   end
 
   // Checks
+  logic active_late_line;
+
+  always_comb begin
+    active_late_line = 1'b0;
+    for (int t = 0; t < TAGS; t++) begin
+      if (state_q != SCAN_IDLE && {victim_tag_q[active_group_q][t], group_set_q[active_group_q]} ==
+          late_drop_sb_i && record_lines_q[active_group_q][t][late_drop_line_i])
+        active_late_line = 1'b1;
+    end
+  end
+
   `PLC_ASSERT(a_group_stable, group_valid_i && !group_ready_o |=> group_valid_i && $stable(group_i))
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> near_valid_o && $stable(near_req_o))
   `PLC_ASSERT(a_far_stable, far_wr_valid_o && !far_wr_ready_i |=> far_wr_valid_o && $stable
@@ -653,6 +694,7 @@ module plc_wb_engine
   `PLC_ASSERT(a_fill_busy, wbb_wr_en_i |-> wbb_busy_q[wbb_wr_idx_i] && !filled_q[wbb_wr_idx_i])
   `PLC_ASSERT(a_b_issued, far_b_valid_i |-> entry_open[far_b_idx_i] && issued_q[far_b_idx_i])
   `PLC_ASSERT(a_pending_positive, far_b_valid_i |-> pending_q[b_info.group] != '0)
+  `PLC_ASSERT(a_late_unread, late_drop_valid_i |-> !active_late_line)
   `PLC_ASSERT(a_records_clear, group_take |-> record_lines_q[free_group] == '0)
   `PLC_ASSERT(a_alloc_unpinned, stage_c_take |-> pin_q[wbb_pick_q] == '0)
   `PLC_ASSERT(a_pin_range, fwd_hit && !unpin_vec[fwd_hit_idx] |-> pin_q[fwd_hit_idx] != '1)

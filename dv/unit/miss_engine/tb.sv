@@ -86,6 +86,11 @@ module tb;
   logic repair_done;
   logic [MSHR_W-1:0] repair_done_idx;
   line_vec_t repair_drop;
+  victim_group_t group;
+  line_vec_t [TAGS-1:0] group_drop;
+  logic late_drop_valid;
+  logic [SB_ADDR_W-1:0] late_drop_sb;
+  logic [LINE_W-1:0] late_drop_line;
 
   always #5 clk = ~clk;
 
@@ -130,6 +135,11 @@ module tb;
       .repair_done_idx_i  (repair_done_idx),
       .repair_idx_i       (repair_done_idx),
       .repair_drop_o      (repair_drop),
+      .group_i            (group),
+      .group_drop_o       (group_drop),
+      .late_drop_valid_o  (late_drop_valid),
+      .late_drop_sb_o     (late_drop_sb),
+      .late_drop_line_o   (late_drop_line),
       .op_ready_o         (op_ready),
       .chain_mshr_alloc_o (chain_alloc),
       .chain_mshr_idx_o   (chain_idx),
@@ -257,6 +267,17 @@ module tb;
   bit rec_sent[MSHRS];
   logic [SB_ADDR_W-1:0] rec_sb[MSHRS];
   line_vec_t rec_lines[MSHRS];
+
+  // Failed lines that write-backs drop, and lines a younger miss fetched again
+  line_vec_t drop_lines[MSHRS];
+  line_vec_t fresh_lines[MSHRS];
+  line_vec_t rec_drop[MSHRS];
+  bit late_due = 1'b0;
+  logic [SB_ADDR_W-1:0] late_sb;
+  logic [LINE_W-1:0] late_line;
+  int unsigned group_drops = 0;
+  int unsigned late_drops = 0;
+  int unsigned refetches = 0;
   int unsigned repair_queue[$];
   longint unsigned repair_due[$];
   int unsigned fill_errors = 0;
@@ -701,7 +722,13 @@ module tb;
     repair_done_idx = '0;
     hold_check = '0;
     s4_query = '0;
-    for (int unsigned m = 0; m < MSHRS; m++) failed_lines[m] = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      failed_lines[m] = '0;
+      drop_lines[m]   = '0;
+      fresh_lines[m]  = '0;
+      rec_drop[m]     = '0;
+    end
+    group = '0;
     chain_go = '0;
     far_rd_ready = 1'b0;
     far_fill_valid = 1'b0;
@@ -973,6 +1000,26 @@ module tb;
         end
       end
 
+      // Victim group look-up, mostly on super-blocks with a live MSHR or a record
+      begin
+        logic [SB_ADDR_W-1:0] known[$];
+        for (int unsigned m = 0; m < MSHRS; m++) begin
+          if (live[m] || kept[m]) known.push_back(sb_of(mm[m].op.tag, mm[m].op.set));
+          if (rec_valid[m]) known.push_back(rec_sb[m]);
+        end
+        group = '0;
+        group.set = SET_W'($urandom_range(TEST_SETS - 1));
+        if (known.size() != 0) group.set = known[$urandom_range(known.size()-1)][SET_W-1:0];
+        for (int unsigned t = 0; t < TAGS; t++) begin
+          logic [SB_ADDR_W-1:0] pick;
+          group.victim[t].tag = TAG_W'($urandom_range(TAG_POOL - 1));
+          if (known.size() != 0 && $urandom_range(99) < 60) begin
+            pick = known[$urandom_range(known.size()-1)];
+            if (pick[SET_W-1:0] == group.set) group.victim[t].tag = pick[SB_ADDR_W-1:SET_W];
+          end
+        end
+      end
+
       // Far side: ready, one fill return, credit count
       far_rd_ready   = $urandom_range(99) < far_ready_pct;
       far_fill_valid = 1'b0;
@@ -1112,6 +1159,7 @@ module tb;
           rec_sent[m] = 1'b0;
           rec_sb[m] = sb_of(mm[m].op.tag, mm[m].op.set);
           rec_lines[m] = failed_lines[m];
+          rec_drop[m] = drop_lines[m];
           kept[m] = 1'b0;
           records++;
         end
@@ -1140,12 +1188,51 @@ module tb;
         end
       end
       if (repair_done) begin
-        check(repair_drop == rec_lines[repair_done_idx], $sformatf(
+        check(repair_drop == rec_drop[repair_done_idx], $sformatf(
               "record %0d drops lines %h, expected %h",
               repair_done_idx,
               repair_drop,
-              rec_lines[repair_done_idx]
+              rec_drop[repair_done_idx]
               ));
+      end
+
+      // Check the drops of the victim group and the late drop of last cycle's error
+      begin
+        bit any_drop;
+        any_drop = 1'b0;
+        for (int unsigned t = 0; t < TAGS; t++) begin
+          line_vec_t expected;
+          logic [SB_ADDR_W-1:0] victim_sb;
+          victim_sb = sb_of(group.victim[t].tag, group.set);
+          expected  = '0;
+          for (int unsigned m = 0; m < MSHRS; m++) begin
+            if ((live[m] || kept[m]) && sb_of(mm[m].op.tag, mm[m].op.set) == victim_sb)
+              expected |= drop_lines[m];
+            if (rec_valid[m] && rec_sb[m] == victim_sb) expected |= rec_drop[m];
+          end
+          check(group_drop[t] == expected, $sformatf(
+                "victim %0d of set %0d tag %0d drops %h, expected %h",
+                t,
+                group.set,
+                group.victim[t].tag,
+                group_drop[t],
+                expected
+                ));
+          if (expected != '0) any_drop = 1'b1;
+        end
+        if (any_drop) group_drops++;
+        check(late_drop_valid == late_due, $sformatf(
+              "late drop %0d, expected %0d", late_drop_valid, late_due));
+        if (late_due && late_drop_valid) begin
+          check(late_drop_sb == late_sb && late_drop_line == late_line, $sformatf(
+                "late drop of %h line %0d, expected %h line %0d",
+                late_drop_sb,
+                late_drop_line,
+                late_sb,
+                late_line
+                ));
+          late_drops++;
+        end
       end
 
       // Check the CAM answer against the live operations
@@ -1247,7 +1334,15 @@ module tb;
       end
 
       // Errors and repairs take effect at the clock edge
-      if (far_fill_valid && far_fill.error) failed_lines[far_fill.mshr][far_fill.line] = 1'b1;
+      late_due = far_fill_valid && far_fill.error;
+      if (late_due) begin
+        mshr_model x;
+        x = mm[far_fill.mshr];
+        failed_lines[far_fill.mshr][far_fill.line] = 1'b1;
+        drop_lines[far_fill.mshr][far_fill.line] = !fresh_lines[far_fill.mshr][far_fill.line];
+        late_sb = sb_of(x.op.tag, x.op.set);
+        late_line = far_fill.line;
+      end
       if (repair_done) begin
         rec_valid[repair_done_idx] = 1'b0;
         repairs++;
@@ -1448,8 +1543,26 @@ module tb;
       // Accepted allocation
       if (ins_taken) begin
         check(!live[mshr_alloc_idx], $sformatf("allocation into live MSHR %0d", mshr_alloc_idx));
+        // A younger miss that fetches failed lines again lets write-backs keep them
+        for (int unsigned m = 0; m < MSHRS; m++) begin
+          if ((live[m] || kept[m]) && sb_of(
+                  mm[m].op.tag, mm[m].op.set
+              ) == sb_of(
+                  mshr_alloc.tag, mshr_alloc.set
+              )) begin
+            if ((drop_lines[m] & mshr_alloc.fetch) != '0) refetches++;
+            fresh_lines[m] |= mshr_alloc.fetch;
+            drop_lines[m] &= ~mshr_alloc.fetch;
+          end
+          if (rec_valid[m] && rec_sb[m] == sb_of(mshr_alloc.tag, mshr_alloc.set)) begin
+            if ((rec_drop[m] & mshr_alloc.fetch) != '0) refetches++;
+            rec_drop[m] &= ~mshr_alloc.fetch;
+          end
+        end
         add_mshr(mshr_alloc_idx, mshr_alloc, mshr_defer);
         failed_lines[mshr_alloc_idx] = '0;
+        drop_lines[mshr_alloc_idx]   = '0;
+        fresh_lines[mshr_alloc_idx]  = '0;
         if (hold_insert && hold_insert_mshr == mshr_alloc_idx) begin
           mm[mshr_alloc_idx].held++;
           mm[mshr_alloc_idx].held_keys.push_back(mshr_alloc.line);
@@ -1508,6 +1621,12 @@ module tb;
           kept_cycles,
           failed_hits
           ));
+    check(group_drops > 100 && late_drops > 20 && refetches > 5, $sformatf(
+          "too few drop checks: %0d groups with drops, %0d late drops, %0d refetched drops",
+          group_drops,
+          late_drops,
+          refetches
+          ));
     check(wb_waits > 20, "too few MSHRs waited on a write-back group");
     check(case_index == CASES, $sformatf("only %0d of %0d directed cases ran", case_index, CASES));
     check(deferrals > 100 && next_places > 5 && late_places > 5, $sformatf(
@@ -1547,6 +1666,8 @@ module tb;
              min_free);
     $display("miss_engine: %0d fill errors, %0d records, %0d repairs, %0d failed CAM answers",
              fill_errors, records, repairs, failed_hits);
+    $display("miss_engine: %0d groups with dropped lines, %0d late drops, %0d refetched drops",
+             group_drops, late_drops, refetches);
     $display(
         "miss_engine: %0d lines reported in place, %0d neighbour, %0d also moved by another MSHR",
         places, nb_places, shared_places);
