@@ -89,12 +89,16 @@ that changes the architecture is reviewed the same way and adds rows here.
        repair are answered SLVERR, and an ordered repair step evicts the whole
        super-block. The MSHR frees itself into a repair record per MSHR index, so no
        request that waits for an MSHR can block the repair. The rules are in Porgy-LLC
-       Slice Interface, section Errors. One case stays open. When another decision evicts
-       the super-block before its repair step, that eviction still writes back a failed
-       line that a partial write made dirty. If a new miss then writes the failed line
-       of the super-block before the repair, the repair does not write that line back.
-     - ``err_far_read`` passes. The ``miss_engine`` unit test injects 3% far read errors
-       and checks the records, repairs and failed-line answers.
+       Slice Interface, section Errors. Every eviction, not only the repair, drops the
+       write-back of a failed line that no full write replaced. The write-back engine
+       looks up the failures of each victim when it takes a victim group, and a failure
+       that arrives later clears the line from every group that has not started its
+       read-out. A later miss that fetches the failed line again gives it defined data,
+       so evictions and the repair then write it back.
+     - ``err_far_read`` and ``r6_evict_failed`` pass. ``r6_evict_failed`` fails on the
+       design without the drop, with line 7 written back once. The ``miss_engine`` unit
+       test injects 3% far read errors and checks the records, repairs, failed-line
+       answers and the drops of random victim groups.
    * - R7
      - With 0.9 dirty lines per cycle held for a 41-cycle near read and a 150-cycle far
        write, the write-back buffer needs about 172 entries. The planned 32 entries carry
@@ -314,5 +318,9 @@ The following cases stay open in the current design:
   still go one at a time, and a super-block miss waits while the previous placement is
   in flight.
 * No top-level test forces the MSHR reuse of M5.
-* When another decision evicts a super-block before its repair step, that eviction writes
-  back a failed line that a partial write made dirty (R6).
+* A full write to a failed line that is decided after an early eviction of its
+  super-block, while the failed far read is still out, stops the drop for that eviction
+  (R6). The eviction then writes back the old slot contents of the line ahead of the
+  full write's own write-back. No test forces the case.
+* No top-level test forces a miss that fetches a failed line again before its repair
+  (R6). Only the ``miss_engine`` unit test covers that rule.
