@@ -370,7 +370,7 @@ module plc_wb_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_lines_q <= '0;
+      for (int g = 0; g < GROUPS; g++) record_lines_q[g] <= '0;
     end else begin
       if (far_b_valid_i) record_lines_q[b_info.group][b_info.victim][b_info.line] <= 1'b0;
       for (int g = 0; g < GROUPS; g++) begin
