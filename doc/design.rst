@@ -369,6 +369,11 @@ of one entry, masks the failed lines out of the victim's dirty vector, traces it
 6 and frees the record. While a record is still taken by an older failure of the same
 index, the failed MSHR stays allocated and its CAM entry keeps matching.
 
+Every other eviction drops the same lines. The write-back engine looks up the failed
+lines of each victim when it takes a victim group, and a far read error that arrives
+later clears its line from every group that has not started its read-out. A miss that
+fetches a failed line again ends the drop for that line but not its SLVERR answers.
+
 A stage 3 request that waits for an MSHR cannot deadlock against repair steps. Only
 failed MSHRs wait for repairs, and each can free itself once the older failure on its
 index has been repaired. When a request is accepted, at most 16 live operations and the 3

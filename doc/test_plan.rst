@@ -303,6 +303,13 @@ interrupt.
        12 and 15 back. A new resident then takes the freed slots, and the old lines are
        read back from far memory. The same key must miss the history table.
      - Passes
+   * - ``r6_evict_failed``
+     - A far read error on line 7 of a 16-line fill, a partial write to line 7 and writes
+       to lines 10 and 12, then eight more tags in the set, the last of which evicts the
+       super-block before its repair (review row R6). The repair evicts nothing, line 7 is
+       never written back, lines 10 and 12 are written back once, and line 7 reads back
+       the old far data.
+     - Passes
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
        a partial write before it in two of three rounds and a partial write after it in

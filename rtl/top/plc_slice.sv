@@ -272,6 +272,10 @@ module plc_slice
   logic repair_done;
   logic [MSHR_W-1:0] repair_done_idx;
   line_vec_t repair_drop;
+  line_vec_t [TAGS-1:0] group_drop;
+  logic late_drop_valid;
+  logic [SB_ADDR_W-1:0] late_drop_sb;
+  logic [LINE_W-1:0] late_drop_line;
   logic s4_fail_valid;
   fail_resp_t s4_fail;
   cam_query_t s4_query;
@@ -548,6 +552,11 @@ module plc_slice
       .repair_done_idx_i  (repair_done_idx),
       .repair_idx_i       (repair_done_idx),
       .repair_drop_o      (repair_drop),
+      .group_i            (group),
+      .group_drop_o       (group_drop),
+      .late_drop_valid_o  (late_drop_valid),
+      .late_drop_sb_o     (late_drop_sb),
+      .late_drop_line_o   (late_drop_line),
       .op_ready_o         (op_ready),
       .chain_mshr_alloc_o (chain_mshr_alloc),
       .chain_mshr_idx_o   (chain_mshr_idx),
@@ -683,6 +692,10 @@ module plc_slice
       .chain_grp_done_o (chain_grp_done),
       .grp_live_o       (grp_live),
       .grp_read_o       (grp_read),
+      .group_drop_i     (group_drop),
+      .late_drop_valid_i(late_drop_valid),
+      .late_drop_sb_i   (late_drop_sb),
+      .late_drop_line_i (late_drop_line),
       .fwd_query_valid_i(fwd_query_valid),
       .fwd_query_sb_i   (fwd_query_sb),
       .fwd_query_line_i (fwd_query_line),
