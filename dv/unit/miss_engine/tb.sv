@@ -283,6 +283,7 @@ module tb;
   bit place_hold;
   int unsigned alloc_delay;
   int unsigned alloc_start;
+  bit alloc_park;
   longint unsigned next_chain = 0;
   int unsigned deferrals = 0;
   int unsigned next_places = 0;
@@ -300,9 +301,18 @@ module tb;
     bit defer;
     int unsigned delay;
     int start;
+    bit park;
   } script_item_t;
 
-  localparam int unsigned CASES = 9;
+  localparam int unsigned CASES = 11;
+
+  // Parked-fill case: fetched lines and the longest wait for them before the placement
+  localparam int unsigned PARK_LINES = 64 + 32 + 16 + 8;
+  localparam int unsigned PARK_LIMIT = 600;
+
+  // Far read buffer case: lines fetched while the near side stalls, and the longest stall
+  localparam int unsigned STALL_LINES = 4 * SB_LINES;
+  localparam int unsigned STALL_LIMIT = 1500;
 
   script_item_t script[$];
   bit directed = 1'b1;
@@ -313,6 +323,24 @@ module tb;
   int unsigned fill_max = 60;
   int unsigned error_pct = 3;
   int unsigned far_ready_pct = 70;
+  bit park_wait = 1'b0;
+  bit near_stall = 1'b0;
+  int unsigned cases_run = 0;
+  int unsigned park_fills = 0;
+  int unsigned stall_min_free = FRB_ENTRIES;
+
+  // Phases, each of which can be left out to show that its minimums fail
+  bit run_cases = 1'b1;
+  bit run_park = 1'b1;
+  bit run_stall = 1'b1;
+  bit run_fills = 1'b1;
+  bit run_random = 1'b1;
+
+  // Check one coverage minimum and report it
+  task automatic at_least(input int unsigned count, input int unsigned minimum, input string what);
+    $display("miss_engine: %0d %s, at least %0d", count, what, minimum);
+    check(count >= minimum, $sformatf("too few %s: %0d, below %0d", what, count, minimum));
+  endtask
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -552,13 +580,14 @@ module tb;
   endfunction
 
   task automatic add_item(int unsigned at, mshr_alloc_t op, bit defer, int unsigned delay,
-                          int start);
+                          int start, bit park = 1'b0);
     script_item_t item;
     item.at = at;
     item.op = op;
     item.defer = defer;
     item.delay = delay;
     item.start = start;
+    item.park = park;
     script.push_back(item);
   endtask
 
@@ -566,10 +595,14 @@ module tb;
   task automatic load_case(int unsigned index);
     line_vec_t   lines;
     mshr_alloc_t op;
+    bit          run;
     fill_min = 4;
     fill_max = 30;
     error_pct = 0;
     far_ready_pct = 100;
+    run = index < 9 ? run_cases : index == 9 ? run_park : run_stall;
+    if (!run) return;
+    cases_run++;
     case (index)
       0: begin
         $display("miss_engine: case 0, far data returns before the placement");
@@ -624,6 +657,21 @@ module tb;
         op = fill_of(0, 5, 12, lines, lines);
         op.fetch[12] = 1'b0;
         add_item(0, op, 1'b1, 8, -1);
+      end
+      9: begin
+        $display("miss_engine: case 9, fills placed once all their far data is parked");
+        fill_max = 20;
+        add_item(0, fill_of(0, 1, 5, line_range(0, 64), '1), 1'b1, PARK_LIMIT, -1, 1'b1);
+        add_item(1, fill_of(1, 2, 40, line_range(32, 32), '1), 1'b1, PARK_LIMIT, -1, 1'b1);
+        add_item(2, fill_of(2, 3, 60, line_range(48, 16), '1), 1'b1, PARK_LIMIT, -1, 1'b1);
+        add_item(3, fill_of(3, 4, 2, line_range(0, 8), '1), 1'b1, PARK_LIMIT, -1, 1'b1);
+      end
+      10: begin
+        $display("miss_engine: case 10, near side stalled until the far read buffer is full");
+        near_stall = 1'b1;
+        for (int unsigned s = 0; s < STALL_LINES / SB_LINES; s++) begin
+          add_item(s, fill_of(s, 5, 0, '1, '1), 1'b0, 0, -1);
+        end
       end
       default: ;
     endcase
@@ -680,6 +728,11 @@ module tb;
     seed = 2024;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    run_cases = !$test$plusargs("skip_cases");
+    run_park = !$test$plusargs("skip_park");
+    run_stall = !$test$plusargs("skip_stall");
+    run_fills = !$test$plusargs("skip_fills");
+    run_random = !$test$plusargs("skip_random");
     pend_left = 0;
     exp_place = 1'b0;
     hold_insert_query = '0;
@@ -796,6 +849,8 @@ module tb;
       // The placement waits one cycle for a non-deferred allocation taken in this cycle,
       // because both enter the set chain.
       place_valid = 1'b0;
+      if (park_wait && defer_mshr >= 0 && mm[defer_mshr].early_fills == mm[defer_mshr].fills_total)
+        place_due = now;
       if (defer_mshr >= 0 && now >= place_due && !(mshr_valid && mshr_ready && !mshr_defer)) begin
         place_valid = 1'b1;
         place_mshr  = MSHR_W'(defer_mshr);
@@ -805,8 +860,17 @@ module tb;
       // Move from random fills to operations of every kind
       if (fills_only && retired >= target) begin
         fills_only = 1'b0;
-        target = retired + TARGET_OPS;
-        $display("miss_engine: random operations of every kind until %0d have retired", target);
+        if (run_random) begin
+          target = retired + TARGET_OPS;
+          $display("miss_engine: random operations of every kind until %0d have retired", target);
+        end
+      end
+
+      // Release the near side once the far read buffer is full
+      if (near_stall && (free_count == 0 || now >= case_start + STALL_LIMIT)) begin
+        $display("miss_engine: near side released at cycle %0d with %0d FRB entries free", now,
+                 free_count);
+        near_stall = 1'b0;
       end
 
       // Start the next directed case on an empty engine
@@ -821,9 +885,12 @@ module tb;
           error_pct = 3;
           far_ready_pct = 70;
           fills_only = 1'b1;
-          target = retired + FILL_OPS;
-          $display("miss_engine: random fills, most of them deferred, until %0d have retired",
-                   target);
+          target = retired;
+          if (run_fills) begin
+            target = retired + FILL_OPS;
+            $display("miss_engine: random fills, most of them deferred, until %0d have retired",
+                     target);
+          end
         end else if (idle) begin
           load_case(case_index);
           case_index++;
@@ -860,6 +927,7 @@ module tb;
           mshr_valid = 1'b1;
           if (directed) begin
             alloc_delay = script[0].delay;
+            alloc_park  = script[0].park;
             alloc_start = script[0].start < 0 ? $urandom_range(ROW_SLOTS - 1) : script[0].start;
             void'(script.pop_front());
           end else begin
@@ -867,6 +935,7 @@ module tb;
             alloc_delay = $urandom_range(4) == 0 ? 1 + 19 * $urandom_range(1) :
                 $urandom_range(20, 1);
             alloc_start = $urandom_range(ROW_SLOTS - 1);
+            alloc_park  = 1'b0;
           end
           // Move the placement start off the allocation's start, to catch a fill slot taken
           // from the allocation
@@ -1019,7 +1088,7 @@ module tb;
       s4_query   = '0;
 
       // Near side: ready, move data returns, move-buffer reads
-      near_ready = $urandom_range(99) < 70;
+      near_ready = !near_stall && $urandom_range(99) < 70;
       move_wr_en = 1'b0;
       move_rd_en = 1'b0;
       for (int unsigned e = 0; e < MOVE_ENTRIES; e++) begin
@@ -1326,6 +1395,7 @@ module tb;
           fill_pending[f] = 1'b1;
           free_count--;
           if (free_count < min_free) min_free = free_count;
+          if (near_stall && free_count < stall_min_free) stall_min_free = free_count;
         end
       end
       far_prev_valid  = far_rd_valid;
@@ -1428,6 +1498,8 @@ module tb;
         x.op.start = place_start;
         for (int unsigned j = 0; j < SB_LINES; j++) x.fill_slot[j] = slot_of(x.op, j);
         if (x.early_reads != 0) early_read_mshrs++;
+        if (park_wait) park_fills += x.early_fills;
+        park_wait = 1'b0;
         if (directed) begin
           $display(
               "miss_engine: MSHR %0d placed at slot %0d with delay %0d, %0d of %0d far reads and %0d fills before",
@@ -1459,6 +1531,7 @@ module tb;
           mm[mshr_alloc_idx].plan_start = alloc_start;
           defer_mshr = mshr_alloc_idx;
           place_due = now + alloc_delay;
+          park_wait = alloc_park;
           deferrals++;
           if (alloc_delay == 1) next_places++;
           if (alloc_delay == 20) late_places++;
@@ -1497,48 +1570,50 @@ module tb;
     end
 
     check(retired >= target, $sformatf("only %0d operations retired in %0d cycles", retired, now));
+
+    // Directed cases
+    at_least(cases_run, CASES, "directed cases run");
+    at_least(park_fills, PARK_LINES, "fills parked by case 9");
+    at_least(FRB_ENTRIES - stall_min_free, FRB_ENTRIES, "FRB entries taken in case 10");
+
+    // Random operations
+    // Kinds are drawn evenly, so each expects TARGET_OPS / 4 with a deviation of about 12.
     for (int unsigned k = 0; k < 4; k++) begin
-      check(kind_count[k] > 50, $sformatf("too few operations of kind %0d", k));
+      at_least(kind_count[k], TARGET_OPS / 8, $sformatf("operations of kind %0d", k));
     end
-    check(cam_hits > 1000, "too few CAM hits");
-    check(records > 20 && repairs > 20 && kept_cycles > 0 && failed_hits > 20, $sformatf(
-          "too little error traffic: %0d records, %0d repairs, %0d kept cycles, %0d failed hits",
-          records,
-          repairs,
-          kept_cycles,
-          failed_hits
-          ));
-    check(wb_waits > 20, "too few MSHRs waited on a write-back group");
-    check(case_index == CASES, $sformatf("only %0d of %0d directed cases ran", case_index, CASES));
-    check(deferrals > 100 && next_places > 5 && late_places > 5, $sformatf(
-          "too few deferred allocations: %0d, %0d placed in the next cycle, %0d after 20 cycles",
-          deferrals,
-          next_places,
-          late_places
-          ));
-    check(quiet_places > 20, $sformatf("only %0d late placements on a quiet engine", quiet_places));
-    check(early_fills > 60 && late_fills > 100 && early_read_mshrs > 50 && early_holds > 20,
-          $sformatf(
-          "too little deferred traffic: %0d fills before and %0d after placement, %0d MSHRs read early, %0d early holds",
-          early_fills,
-          late_fills,
-          early_read_mshrs,
-          early_holds
-          ));
-    check(places > 1000 && nb_places > 100 && shared_places > 100, $sformatf(
-          "too few line reports: %0d lines, %0d neighbour lines, %0d on shared lines",
-          places,
-          nb_places,
-          shared_places
-          ));
-    check(early_releases > 100 && placed_inserts > 20 && nb_inserts > 50, $sformatf(
-          "too few early releases (%0d), placed look-ups (%0d) or neighbour look-ups (%0d)",
-          early_releases,
-          placed_inserts,
-          nb_inserts
-          ));
-    check(min_free + 2 * SB_LINES < FRB_ENTRIES,
-          "the FRB never came within two super-blocks of full");
+
+    // Deferred allocations
+    // The fills phase alone defers 80% of FILL_OPS. Every random deferral is placed after
+    // 1 cycle with a chance of 14%, likewise after 20 cycles, and its placement cycle
+    // inserts a held request with a chance of 70%.
+    at_least(deferrals, FILL_OPS / 2, "deferred allocations");
+    at_least(next_places, deferrals / 20, "placements in the next cycle");
+    at_least(late_places, deferrals / 20, "placements after 20 cycles");
+    at_least(early_holds, deferrals / 2, "requests held before their placement");
+
+    // Far side
+    // Far reads fail at 3% outside the directed cases, so half a percent is far below the
+    // mean. The fixed minimums below count events that the random phases produce by the
+    // hundred or thousand, and each was kept at its earlier value.
+    at_least(fill_errors, far_reads / 200, "far read errors");
+    at_least(records, 21, "repair records");
+    at_least(repairs, 21, "repairs");
+    at_least(kept_cycles, 1, "cycles an MSHR waited for a record");
+    at_least(failed_hits, 21, "failed CAM answers");
+    at_least(wb_waits, 21, "MSHRs that waited on a write-back group");
+    at_least(late_fills, 101, "fills returned after their placement");
+    at_least(early_read_mshrs, 51, "MSHRs that read before their placement");
+    at_least(quiet_places, 21, "late placements on a quiet engine");
+
+    // Hold queue and line reports
+    at_least(cam_hits, 1001, "CAM hits");
+    at_least(places, 1001, "lines reported in place");
+    at_least(nb_places, 101, "neighbour lines reported");
+    at_least(shared_places, 101, "reports on lines another MSHR also moves");
+    at_least(early_releases, 101, "requests released before op_ready");
+    at_least(placed_inserts, 21, "look-ups on a placed line");
+    at_least(nb_inserts, 51, "look-ups on a neighbour line");
+
     $display("miss_engine: %0d fills, %0d grows, %0d relocations, %0d neighbour evictions",
              kind_count[0], kind_count[1], kind_count[2], kind_count[3]);
     $display("miss_engine: %0d retired, %0d far reads, %0d near operations, %0d CAM hits", retired,
