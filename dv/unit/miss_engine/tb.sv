@@ -661,6 +661,7 @@ module tb;
       9: begin
         $display("miss_engine: case 9, fills placed once all their far data is parked");
         fill_max = 20;
+        // The lines fetched here must add up to PARK_LINES.
         add_item(0, fill_of(0, 1, 5, line_range(0, 64), '1), 1'b1, PARK_LIMIT, -1, 1'b1);
         add_item(1, fill_of(1, 2, 40, line_range(32, 32), '1), 1'b1, PARK_LIMIT, -1, 1'b1);
         add_item(2, fill_of(2, 3, 60, line_range(48, 16), '1), 1'b1, PARK_LIMIT, -1, 1'b1);
@@ -935,7 +936,7 @@ module tb;
             alloc_delay = $urandom_range(4) == 0 ? 1 + 19 * $urandom_range(1) :
                 $urandom_range(20, 1);
             alloc_start = $urandom_range(ROW_SLOTS - 1);
-            alloc_park  = 1'b0;
+            alloc_park = 1'b0;
           end
           // Move the placement start off the allocation's start, to catch a fill slot taken
           // from the allocation
