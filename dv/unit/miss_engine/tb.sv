@@ -314,6 +314,12 @@ module tb;
   localparam int unsigned STALL_LINES = 4 * SB_LINES;
   localparam int unsigned STALL_LIMIT = 1500;
 
+  // Expected deferrals and far reads of the random phases
+  // The fills phase defers 80% of its fills and the random phase 75% of its quarter of
+  // fills. A random fill has about 21 lines present and fetches three quarters of them.
+  localparam int unsigned DEFERRALS = FILL_OPS * 4 / 5 + TARGET_OPS * 3 / 16;
+  localparam int unsigned FILL_READS = (FILL_OPS + TARGET_OPS / 4) * 15;
+
   script_item_t script[$];
   bit directed = 1'b1;
   bit fills_only = 1'b0;
@@ -1584,19 +1590,18 @@ module tb;
     end
 
     // Deferred allocations
-    // The fills phase alone defers 80% of FILL_OPS. Every random deferral is placed after
-    // 1 cycle with a chance of 14%, likewise after 20 cycles, and its placement cycle
-    // inserts a held request with a chance of 70%.
-    at_least(deferrals, FILL_OPS / 2, "deferred allocations");
-    at_least(next_places, deferrals / 20, "placements in the next cycle");
-    at_least(late_places, deferrals / 20, "placements after 20 cycles");
-    at_least(early_holds, deferrals / 2, "requests held before their placement");
+    // A random deferral is placed after 1 cycle with a chance of 14%, likewise after 20
+    // cycles, and its placement inserts a held request with a chance of 70%.
+    at_least(deferrals, DEFERRALS / 2, "deferred allocations");
+    at_least(next_places, DEFERRALS / 20, "placements in the next cycle");
+    at_least(late_places, DEFERRALS / 20, "placements after 20 cycles");
+    at_least(early_holds, DEFERRALS / 2, "requests held before their placement");
 
     // Far side
-    // Far reads fail at 3% outside the directed cases, so half a percent is far below the
-    // mean. The fixed minimums below count events that the random phases produce by the
-    // hundred or thousand, and each was kept at its earlier value.
-    at_least(fill_errors, far_reads / 200, "far read errors");
+    // Far reads fail at 3% outside the directed cases. The fixed minimums below count
+    // events that the random phases produce by the hundred or thousand, and each was kept
+    // at its earlier value.
+    at_least(fill_errors, FILL_READS / 100, "far read errors");
     at_least(records, 21, "repair records");
     at_least(repairs, 21, "repairs");
     at_least(kept_cycles, 1, "cycles an MSHR waited for a record");
