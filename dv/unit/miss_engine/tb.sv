@@ -1581,6 +1581,9 @@ module tb;
     // Directed cases
     at_least(cases_run, CASES, "directed cases run");
     at_least(park_fills, PARK_LINES, "fills parked by case 9");
+
+    // Case 10 fetches STALL_LINES, more than the FRB holds, and no entry is freed while the
+    // near side stalls, so every entry must be taken.
     at_least(FRB_ENTRIES - stall_min_free, FRB_ENTRIES, "FRB entries taken in case 10");
 
     // Random operations
@@ -1598,9 +1601,9 @@ module tb;
     at_least(early_holds, DEFERRALS / 2, "requests held before their placement");
 
     // Far side
-    // Far reads fail at 3% outside the directed cases. The fixed minimums below count
-    // events that the random phases produce by the hundred or thousand, and each was kept
-    // at its earlier value.
+    // Far reads fail at 3% outside the directed cases. The fixed minimums below are not
+    // derived more closely. Each lies far under the hundreds or thousands of such events
+    // that the random phases produce.
     at_least(fill_errors, FILL_READS / 100, "far read errors");
     at_least(records, 21, "repair records");
     at_least(repairs, 21, "repairs");
