@@ -505,7 +505,13 @@ run.
        placement start plus its offset. The set chain entry must come with the placement,
        in decision order with the other operations of the set. On a quiet engine, a
        deferred MSHR placed 11 or more cycles after its allocation must have offered a far
-       read by then
+       read by then. Two more directed cases place four deferred fills only after all their
+       far data is parked (120 lines), and stall the near side while four 64-line fills
+       fetch, which must take all 160 far read buffer entries. Every victim group is
+       checked for the failed lines it must drop, including failures that arrive after the
+       group was taken. Every coverage minimum is printed with its count, and the plusargs
+       ``+skip_cases``, ``+skip_park``, ``+skip_stall``, ``+skip_fills`` and
+       ``+skip_random`` leave out a phase so that its minimums can be seen to fail
    * - ``hold_queue``
      - Release order and stability under random ``op_ready`` and a full pool, SLVERR
        releases of failed lines and full writes that end a failure, and per-line release by
