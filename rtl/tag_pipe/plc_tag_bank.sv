@@ -25,8 +25,8 @@ module plc_tag_bank
     input  logic     [INDEX_W-1:0] fwd_index_i,
     output logic                   fwd_hit_o,
     output tag_set_t               fwd_data_o,
-    // requests of this bank read but not yet written
-    input  logic     [        1:0] inflight_i,
+    // writes that can reach the bank in this cycle
+    input  logic     [        1:0] writers_i,
     output logic                   busy_o
 );
 
@@ -66,12 +66,12 @@ module plc_tag_bank
   end
 
   // Write straight into the array when the port is free, so only a write that meets a read
-  // of its bank is buffered. A read is refused while the buffer lacks room for its own write
-  // and for those of the requests already between their read and their write.
+  // of its bank is buffered. A read is refused when that write could find the buffer full.
+  // The extra slot in the test keeps a full buffer from taking reads, so it always drains.
   assign wr_merge  = |wr_match;
   assign fwd_hit_o = |fwd_match;
   assign direct    = wr_en_i && !wr_merge && !rd_en_i && !init_en_i;
-  assign busy_o    = 32'(count) + 32'(inflight_i) + 1 > DEPTH;
+  assign busy_o    = 32'(count) + 32'(writers_i) + 1 > DEPTH;
 
   // Pick free and drain slots
   always_comb begin

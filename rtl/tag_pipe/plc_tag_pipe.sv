@@ -189,20 +189,15 @@ module plc_tag_pipe
       !(s1_read && bank_busy[pipe_req_i.set[BANK_W-1:0]]);
   assign s1_fire = pipe_valid_i && pipe_ready_o;
 
-  // Count the requests of each bank between their read and their write
+  // Count the writes that can reach each bank in this cycle
   logic s2_reads;
-  logic s2_writes;
-  logic [BANKS-1:0][1:0] bank_inflight;
+  logic [BANKS-1:0][1:0] bank_writers;
 
   assign s2_reads = s2_req_q.kind != REQ_MARKER && s2_req_q.kind != REQ_ILLEGAL;
-  // An attached request never writes its bank, so it holds no buffer slot. It only leaves
-  // the count in a cycle it moves on as attached, and a read is taken only in such a cycle.
-  assign s2_writes = s2_reads && !s2_attach;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign bank_inflight[b] =
-        2'(s2_valid_q && s2_writes && s2_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
-        2'(s3_valid_q && s3_writes && s3_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
+    assign bank_writers[b] =
+        2'(s3_valid_q && s3_bank_write && s3_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
         2'(off_busy && off_set_idx[BANK_W-1:0] == BANK_W'(b));
     assign bank_rd_en[b] = s1_fire && s1_read && pipe_req_i.set[BANK_W-1:0] == BANK_W'(b);
     assign bank_place_wr[b] = off_finish && off_set_idx[BANK_W-1:0] == BANK_W'(b);
@@ -224,7 +219,7 @@ module plc_tag_pipe
         .fwd_index_i(s2_req_q.set[SET_W-1:BANK_W]),
         .fwd_hit_o(bank_fwd_hit[b]),
         .fwd_data_o(bank_fwd_data[b]),
-        .inflight_i(bank_inflight[b]),
+        .writers_i(bank_writers[b]),
         .busy_o(bank_busy[b])
     );
   end
