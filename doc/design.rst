@@ -589,14 +589,11 @@ At most 64 near reads, 64 near writes and 160 far reads are outstanding.
 
 A tag write goes straight to its bank unless stage 1 reads that bank in the same cycle.
 It is then placed in the bank's two-entry write buffer, which forwards it to later reads.
-A read of a bank is refused while the buffer could not take its own write and those of
-the requests of that bank already between their read and their write (stages 2 and 3
-and the placement or decision in flight).
-Such a refusal costs one cycle and is rare on spread traffic. A request that attaches to
-a placement writes no tag, so it is not counted once stage 2 finds it attaching. It
-leaves the count only in the cycle it moves to stage 3, and that is the only cycle in
-which stage 1 can read behind it, so the footprint reads after a miss are read one per
-cycle.
+A read of a bank is refused while the buffered sets and the writes that can reach the
+bank in that cycle (a hit in stage 3 and the placement or decision in flight) add up to
+two. Only such a write can meet the read, so requests still in stage 2 are not counted.
+A full buffer takes no reads and drains whenever the bank port is otherwise idle.
+Such a refusal costs one cycle and is rare on spread traffic.
 
 Footprint predictor
 ===================
@@ -688,8 +685,8 @@ Budgets
    * - Predictor updates
      - One per cycle, which needs the 1R1W history table, so the early updates of a hit
        stream never stall stage 3. Under the hit_stream load the test measures a maximum
-       hit latency of 48 cycles at 0.977 responses per cycle in the default build, and 47
-       cycles at 0.970 in the 64-set builds.
+       hit latency of 48 cycles at 0.993 responses per cycle in the default build, and 46
+       cycles at 1.000 in the 64-set builds.
    * - Far read channel
      - 160 reads over 150 cycles allow 1.07 lines per cycle. At 16-line footprints, 90%
        busy needs one super-block miss every 17.8 cycles, with about 11 MSHRs busy. A

@@ -118,10 +118,10 @@ and a far latency of 150 cycles.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Hit read throughput | At least 0.9 read responses per cycle | 0.977 on 2,048 sets, 0.970 on 64 sets | `make test` (`hit_stream`) |
+| Hit read throughput | At least 0.9 read responses per cycle | 0.993 on 2,048 sets, 1.000 on 64 sets | `make test` (`hit_stream`) |
 | Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
-| Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.1, maximum 47 on 64 sets | `make test` (`hit_stream`) |
-| Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 49, 4 of 576 hits over (missed) | `make test` (`bm_overlap`) |
+| Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.0, maximum 46 on 64 sets | `make test` (`hit_stream`) |
+| Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 48 on all four builds it runs, no hit over | `make test` (`bm_overlap`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
@@ -146,11 +146,6 @@ and a far latency of 150 cycles.
   attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims it takes
   about 39 cycles, because the placement waits about 17 cycles per miss to hand its
   victim group, and the next miss waits for the one placement entry.
-- A hit right behind a block miss can still take 49 cycles against 48 (`bm_overlap`,
-  listed, 4 of 576 hits in every geometry it runs). With the decision in stage 3 it was
-  108 hits at up to 51 cycles. A hit to the bank that the decision writes in its hand-off
-  cycle waits one cycle. The cause of the remaining cycle in the rounds at 49 has not
-  been analysed.
 - No top-level test forces a stage 4 request whose MSHR retires and is reallocated while
   it waits for the near port (Design Review, row M5). The case was found by the pipeline
   model and fixed from a reading of the RTL.
