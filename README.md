@@ -125,7 +125,7 @@ and a far latency of 150 cycles.
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
-| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.7 with `NEAR_BATCH` 8, 47.4 with 1 | `make test` (`batching`) |
+| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.5 with `NEAR_BATCH` 8, 47.9 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,498,553 states (pipeline with the decision entry, one set, the default). The two-set pipeline run (`SIDE_SBS=1`) found no error in 80,870,000 states but was stopped before it finished, so it is not a pass | `make model` |
@@ -166,7 +166,7 @@ and a far latency of 150 cycles.
   enable also drives the buffer address, so the pick may need a register.
 - `placement_overlap` reads its own tag-debug values with a poll loop that stops after
   3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
-- Per-row batching lowers the row switches only from 47.4 to 45.7 per 100 near operations
+- Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
 - When another decision evicts a super-block before its repair step, that eviction writes
