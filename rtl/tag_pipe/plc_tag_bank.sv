@@ -66,8 +66,8 @@ module plc_tag_bank
   end
 
   // Write straight into the array when the port is free, so only a write that meets a read
-  // of its bank is buffered. A read is refused when that write could find the buffer full.
-  // The extra slot in the test keeps a full buffer from taking reads, so it always drains.
+  // of its bank is buffered. A read is refused when such a write could find the buffer full,
+  // and always while the buffer is full, so that it drains.
   assign wr_merge  = |wr_match;
   assign fwd_hit_o = |fwd_match;
   assign direct    = wr_en_i && !wr_merge && !rd_en_i && !init_en_i;
