@@ -15,6 +15,7 @@ package tb_test_pkg;
   `include "tb_tests_periph.svh"
   `include "tb_tests_decide.svh"
   `include "tb_tests_overlap.svh"
+  `include "tb_tests_stage4.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -214,6 +215,14 @@ package tb_test_pkg;
       end
       "decision_overlap": begin
         tb_decision_overlap_test t = new(name, env);
+        test = t;
+      end
+      "m5_reuse": begin
+        tb_m5_reuse_test t = new(name, env);
+        test = t;
+      end
+      "dec_stage4": begin
+        tb_dec_stage4_test t = new(name, env);
         test = t;
       end
       default: test = null;

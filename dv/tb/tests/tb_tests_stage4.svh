@@ -1,0 +1,352 @@
+// Stage 4 hand-off tests
+
+// Scoreboard that keeps the cycle of every traced decision
+class tb_stage4_scoreboard extends tb_kind_scoreboard;
+
+  trace_t traced[$];
+  longint traced_cycle[$];
+
+  function new(virtual tb_axi_if up, virtual tb_apb_if apb, virtual tb_slice_if slice,
+               tb_mem_model near_mem, tb_mem_model far_mem);
+    super.new(up, apb, slice, near_mem, far_mem);
+  endfunction
+
+  virtual function void reset();
+    super.reset();
+    traced.delete();
+    traced_cycle.delete();
+  endfunction
+
+  virtual function void on_trace(bit [TRACE_W-1:0] bits);
+    traced.push_back(trace_t'(bits));
+    traced_cycle.push_back(cycle);
+    super.on_trace(bits);
+  endfunction
+
+endclass
+
+class tb_stage4_test extends tb_corner_test;
+
+  tb_stage4_scoreboard ssb;
+
+  // Requests that fill the near queue go to one resident line of this set
+  int queue_set = 1;
+  int queue_tag = 401;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+    ssb = new(env.up_vif, env.apb_vif, env.slice_vif, env.near_mem, env.far_mem);
+    env.sb = ssb;
+    ksb = ssb;
+  endfunction
+
+  // Issue a read without waiting for its acceptance
+  function void push_read(int tag, int set, int line, int id);
+    void'(env.read(env.addr_of(tag, set, line), id, env.fresh_hint()));
+  endfunction
+
+  function void push_write(int tag, int set, int line, int id);
+    void'(env.write(env.addr_of(tag, set, line), id, env.fresh_hint(), rng.line(), '1));
+  endfunction
+
+  task wait_done(int order);
+    while (env.sb.entries.size() <= order || !env.sb.entries[order].done)
+      @(posedge env.slice_vif.clk);
+  endtask
+
+  // Let exactly one near read through the stalled AR channel
+  task pulse_near_ar();
+    longint reads_seen;
+    reads_seen = env.near_mem.ar_count;
+    @(posedge env.slice_vif.clk);
+    env.near_mem.ar_ready_percent = 100;
+    @(posedge env.slice_vif.clk);
+    env.near_mem.ar_ready_percent = 0;
+    check(env.near_mem.ar_count == reads_seen + 1, $sformatf(
+          "near AR pulse let %0d reads through", env.near_mem.ar_count - reads_seen));
+  endtask
+
+  // Count the requests the slice takes while one near channel is stalled
+  task measure_depth(bit writes, output int depth);
+    int first;
+    int quiet;
+    int seen;
+    first = env.sb.entries.size();
+    if (writes) env.near_mem.aw_ready_percent = 0;
+    else env.near_mem.ar_ready_percent = 0;
+    for (int q = 0; q < 24; q++) begin
+      if (writes) push_write(queue_tag, queue_set, q % 16, 11);
+      else push_read(queue_tag, queue_set, 0, 10);
+    end
+    seen  = 0;
+    quiet = 0;
+    while (quiet < 30) begin
+      @(posedge env.slice_vif.clk);
+      if (env.sb.entries.size() - first != seen) quiet = 0;
+      else quiet++;
+      seen = env.sb.entries.size() - first;
+    end
+    depth = seen;
+    env.near_mem.ar_ready_percent = 100;
+    env.near_mem.aw_ready_percent = 100;
+    env.wait_idle();
+    $display("[%0d] %0d %s taken with the near %s channel stalled", env.cycle, depth,
+             writes ? "writes" : "reads", writes ? "AW" : "AR");
+    check(depth > 8 && depth < 24, $sformatf("%0d requests taken with a near channel stalled",
+                                             depth));
+  endtask
+
+  // Cycle of the first block-miss decision traced for a set from a given index on
+  function longint block_miss_cycle(int set, int from);
+    for (int i = from; i < ssb.traced.size(); i++)
+    if (int'(ssb.traced[i].set) == set && ssb.traced[i].kind inside {TRACE_BM_GROW,
+                                                                        TRACE_BM_RELOCATE,
+                                                                        TRACE_BM_EVICT})
+      return ssb.traced_cycle[i];
+    return -1;
+  endfunction
+
+endclass
+
+class tb_m5_reuse_test extends tb_stage4_test;
+
+  int rounds = 30;
+  int fill_latency = 150;
+  int block_latency = 800;
+  int filler_latency = 60000;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // A held-hit read whose MSHR retires and is taken by a block miss while it waits
+  task body();
+    int depth;
+    int s_set;
+    int t_set;
+    int block_line;
+    int queued;
+    int gap;
+    int first;
+    int step1;
+    int step2;
+    int step3;
+    int trace_from;
+    int reused;
+    int attached;
+    longint far_line;
+    longint fill_cycle;
+    longint first_pulse;
+    longint second_pulse;
+    longint release_cycle;
+    longint taken_cycle;
+    longint bound;
+    longint reads_seen;
+    if (!needs_default_lines()) return;
+    reused   = 0;
+    attached = 0;
+    env.watchdog_limit = filler_latency + 20000;
+    env.set_default_fp(64'h0);
+
+    // Make the queue line and the block-miss residents present
+    phase("residents for the near queue and the block misses");
+    send_read(queue_tag, queue_set, 0, 10);
+    for (int t = 0; t < 15; t++) send_read(421, 47 + t, 0, 2);
+    env.drain();
+    measure_depth(1'b0, depth);
+
+    // Keep 15 MSHRs busy so that one is free at a time
+    phase("15 misses hold their MSHRs for the whole test");
+    env.far_mem.read_latency = filler_latency;
+    reads_seen = env.far_mem.ar_count;
+    for (int f = 0; f < 15; f++) send_read(431, 2 + f, 0, 20 + f);
+    while (env.far_mem.ar_count < reads_seen + 15) @(posedge env.slice_vif.clk);
+
+    for (int k = 0; k < rounds; k++) begin
+      s_set      = 17 + k;
+      t_set      = 47 + k % 15;
+      block_line = 4 + k / 15;
+      queued     = depth - 5 + k % 3;
+      gap        = k / 3;
+      phase($sformatf("round %0d: S in set %0d, block miss in set %0d, %0d reads ahead, gap %0d",
+                      k, s_set, t_set, queued, gap));
+
+      // Step 1 takes the free MSHR
+      env.far_mem.read_latency = fill_latency;
+      reads_seen = env.far_mem.ar_count;
+      step1 = env.sb.entries.size();
+      send_read(441, s_set, 1, 1);
+      while (env.far_mem.ar_count == reads_seen) @(posedge env.slice_vif.clk);
+      far_line = line_addr(441, s_set, 1);
+
+      // Step 2 waits in the decision entry for that MSHR
+      env.far_mem.read_latency = block_latency;
+      trace_from = ssb.traced.size();
+      step2 = env.sb.entries.size();
+      send_read(421, t_set, block_line, 2);
+      env.wait_cycles(12);
+
+      // Fill the near queue and the pipeline, with step 3 behind the queued reads
+      env.near_mem.ar_ready_percent = 0;
+      first = env.sb.entries.size();
+      for (int q = 0; q < queued; q++) push_read(queue_tag, queue_set, 0, 10);
+      push_read(441, s_set, 1, 3);
+      step3 = first + queued;
+      while (env.far_mem.line_reads.exists(far_line)) @(posedge env.slice_vif.clk);
+      fill_cycle = env.cycle;
+      env.wait_cycles(20);
+
+      // Admit the fill write, then the stage 4 request after a gap
+      first_pulse = env.cycle;
+      pulse_near_ar();
+      env.wait_cycles(gap);
+      second_pulse = env.cycle;
+      pulse_near_ar();
+      env.wait_cycles(60);
+      release_cycle = env.cycle;
+      env.near_mem.ar_ready_percent = 100;
+
+      wait_done(step3);
+      wait_done(step2);
+      taken_cycle = block_miss_cycle(t_set, trace_from);
+      $display(
+          "[%0d] round %0d: step 3 accepted %0d, fill %0d, pulses %0d %0d, taken %0d, released %0d, answered %0d",
+          env.cycle, k, env.sb.entries[step3].accept_cycle, fill_cycle, first_pulse, second_pulse,
+          taken_cycle, release_cycle, env.sb.entries[step3].done_cycle);
+      check(env.sb.entries[step3].accept_cycle < fill_cycle,
+            "step 3 was not accepted before the fill of step 1 returned");
+      if (taken_cycle >= 0 && taken_cycle < release_cycle &&
+          env.sb.entries[step3].done_cycle > release_cycle)
+        reused++;
+      if (env.sb.entries[step3].done_cycle < release_cycle) attached++;
+
+      // Step 3 must not wait for the unrelated operation
+      bound = release_cycle + longint'(env.near_mem.read_latency) + 64;
+      check(env.sb.entries[step3].done_cycle <= bound, $sformatf(
+            "step 3 answered at %0d, after the bound %0d", env.sb.entries[step3].done_cycle,
+            bound));
+      check(env.sb.entries[step3].done_cycle < env.sb.entries[step2].done_cycle,
+            "step 3 answered after the block miss that took its MSHR");
+      check(env.sb.entries[step1].done, "step 1 not answered");
+    end
+
+    // At least one round must reach the reuse while step 3 waits
+    $display("[%0d] %0d of %0d rounds reused the MSHR while step 3 waited, %0d answered early",
+             env.cycle, reused, rounds, attached);
+    check(reused != 0, "no round reused the MSHR while step 3 waited");
+    env.far_mem.read_latency = fill_latency;
+    phase("waiting for the long misses");
+    env.wait_idle();
+  endtask
+
+endclass
+
+class tb_dec_stage4_test extends tb_stage4_test;
+
+  int rounds = 15;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Find the last position that reaches stage 3 behind stalled reads. A super-block miss
+  // allocates its MSHR in stage 3, so its trace shows that it got there.
+  task measure_room(int depth, output int room);
+    int set;
+    int trace_from;
+    longint release_cycle;
+    room = -1;
+    for (int ahead = depth - 8; ahead <= depth - 2; ahead++) begin
+      set = 40 + ahead;
+      env.near_mem.ar_ready_percent = 0;
+      trace_from = ssb.traced.size();
+      for (int q = 0; q < ahead; q++) push_read(queue_tag, queue_set, 0, 10);
+      push_read(461, set, 0, 5);
+      env.wait_cycles(60);
+      release_cycle = env.cycle;
+      env.near_mem.ar_ready_percent = 100;
+      env.wait_idle();
+      for (int i = trace_from; i < ssb.traced.size(); i++)
+      if (ssb.traced[i].kind == TRACE_SB_MISS && int'(ssb.traced[i].set) == set &&
+          ssb.traced_cycle[i] < release_cycle)
+        room = ahead;
+    end
+    $display("[%0d] a miss behind %0d stalled reads still reaches stage 3", env.cycle, room);
+    check(room > 1, "no super-block miss reached stage 3 behind stalled reads");
+  endtask
+
+  // A block miss right behind a read hit of its set that waits in stage 4
+  task body();
+    int depth;
+    int room;
+    int set;
+    int line;
+    int ahead;
+    int first;
+    int hit;
+    int miss;
+    int held;
+    int trace_from;
+    longint release_cycle;
+    longint taken_cycle;
+    if (!needs_default_lines()) return;
+    held = 0;
+
+    // Residents with line 2 absent and lines 3 to 7 above it
+    phase("residents with a hole at line 2");
+    env.set_default_fp(64'h0);
+    send_read(queue_tag, queue_set, 0, 10);
+    env.set_default_fp(64'hFB);
+    for (int k = 0; k < rounds; k++) send_read(451, 2 + k, 0, 2);
+    env.drain();
+    measure_depth(1'b0, depth);
+    env.set_default_fp(64'h0);
+    measure_room(depth, room);
+    if (room <= 1) return;
+
+    for (int k = 0; k < rounds; k++) begin
+      set   = 2 + k;
+      line  = 3 + k % 5;
+      ahead = room - 2 + k / 5;
+      phase($sformatf("round %0d: read of line %0d behind %0d reads, block miss on line 2 of set %0d",
+                      k, line, ahead, set));
+
+      // Stall the near reads, the hit waits behind them and the block miss behind the hit
+      env.near_mem.ar_ready_percent = 0;
+      trace_from = ssb.traced.size();
+      first = env.sb.entries.size();
+      for (int q = 0; q < ahead; q++) push_read(queue_tag, queue_set, 0, 10);
+      push_read(451, set, line, 4);
+      push_read(451, set, 2, 6);
+      hit  = first + ahead;
+      miss = first + ahead + 1;
+      env.wait_cycles(60);
+      release_cycle = env.cycle;
+      env.near_mem.ar_ready_percent = 100;
+
+      wait_done(hit);
+      wait_done(miss);
+      taken_cycle = block_miss_cycle(set, trace_from);
+      $display("[%0d] round %0d: block miss decided at %0d, near reads released at %0d", env.cycle,
+               k, taken_cycle, release_cycle);
+
+      // With the hit in stage 4 or behind it, the block miss must wait in stage 3
+      if (ahead >= room - 1) begin
+        held++;
+        check(taken_cycle > release_cycle, $sformatf(
+              "block miss in set %0d decided at %0d while an older read of its set waited for the near port",
+              set,
+              taken_cycle
+              ));
+      end
+
+      // Read the moved lines back against the model
+      for (int j = 0; j < 8; j++) send_read(451, set, j, 7);
+      env.wait_idle();
+      check_layout(set);
+    end
+    $display("[%0d] %0d of %0d block misses checked behind a read held in the pipeline",
+             env.cycle, held, rounds);
+  endtask
+
+endclass
