@@ -45,10 +45,6 @@ class tb_stage4_test extends tb_corner_test;
     void'(env.read(env.addr_of(tag, set, line), id, env.fresh_hint()));
   endfunction
 
-  function void push_write(int tag, int set, int line, int id);
-    void'(env.write(env.addr_of(tag, set, line), id, env.fresh_hint(), rng.line(), '1));
-  endfunction
-
   task wait_done(int order);
     while (env.sb.entries.size() <= order || !env.sb.entries[order].done)
       @(posedge env.slice_vif.clk);
@@ -66,18 +62,14 @@ class tb_stage4_test extends tb_corner_test;
           "near AR pulse let %0d reads through", env.near_mem.ar_count - reads_seen));
   endtask
 
-  // Count the requests the slice takes while one near channel is stalled
-  task measure_depth(bit writes, output int depth);
+  // Count the reads the slice takes while the near AR channel is stalled
+  task measure_depth(output int depth);
     int first;
     int quiet;
     int seen;
     first = env.sb.entries.size();
-    if (writes) env.near_mem.aw_ready_percent = 0;
-    else env.near_mem.ar_ready_percent = 0;
-    for (int q = 0; q < 24; q++) begin
-      if (writes) push_write(queue_tag, queue_set, q % 16, 11);
-      else push_read(queue_tag, queue_set, 0, 10);
-    end
+    env.near_mem.ar_ready_percent = 0;
+    for (int q = 0; q < 24; q++) push_read(queue_tag, queue_set, 0, 10);
     seen  = 0;
     quiet = 0;
     while (quiet < 30) begin
@@ -88,12 +80,9 @@ class tb_stage4_test extends tb_corner_test;
     end
     depth = seen;
     env.near_mem.ar_ready_percent = 100;
-    env.near_mem.aw_ready_percent = 100;
     env.wait_idle();
-    $display("[%0d] %0d %s taken with the near %s channel stalled", env.cycle, depth,
-             writes ? "writes" : "reads", writes ? "AW" : "AR");
-    check(depth > 8 && depth < 24, $sformatf("%0d requests taken with a near channel stalled",
-                                             depth));
+    $display("[%0d] %0d reads taken with the near AR channel stalled", env.cycle, depth);
+    check(depth > 8 && depth < 24, $sformatf("%0d reads taken with near AR stalled", depth));
   endtask
 
   // Cycle of the first block-miss decision traced for a set from a given index on
@@ -153,7 +142,7 @@ class tb_m5_reuse_test extends tb_stage4_test;
     send_read(queue_tag, queue_set, 0, 10);
     for (int t = 0; t < 15; t++) send_read(421, 47 + t, 0, 2);
     env.drain();
-    measure_depth(1'b0, depth);
+    measure_depth(depth);
 
     // Keep 15 MSHRs busy so that one is free at a time
     phase("15 misses hold their MSHRs for the whole test");
@@ -215,7 +204,8 @@ class tb_m5_reuse_test extends tb_stage4_test;
           taken_cycle, release_cycle, env.sb.entries[step3].done_cycle);
       check(env.sb.entries[step3].accept_cycle < fill_cycle,
             "step 3 was not accepted before the fill of step 1 returned");
-      if (taken_cycle >= 0 && taken_cycle < release_cycle &&
+      // Count the rounds where the block miss took the MSHR before step 3 could move on
+      if (taken_cycle >= 0 && taken_cycle <= second_pulse &&
           env.sb.entries[step3].done_cycle > release_cycle)
         reused++;
       if (env.sb.entries[step3].done_cycle < release_cycle) attached++;
@@ -231,7 +221,7 @@ class tb_m5_reuse_test extends tb_stage4_test;
     end
 
     // At least one round must reach the reuse while step 3 waits
-    $display("[%0d] %0d of %0d rounds reused the MSHR while step 3 waited, %0d answered early",
+    $display("[%0d] %0d of %0d rounds reused the MSHR while step 3 waited, %0d answered from the fill",
              env.cycle, reused, rounds, attached);
     check(reused != 0, "no round reused the MSHR while step 3 waited");
     env.far_mem.read_latency = fill_latency;
@@ -299,7 +289,7 @@ class tb_dec_stage4_test extends tb_stage4_test;
     env.set_default_fp(64'hFB);
     for (int k = 0; k < rounds; k++) send_read(451, 2 + k, 0, 2);
     env.drain();
-    measure_depth(1'b0, depth);
+    measure_depth(depth);
     env.set_default_fp(64'h0);
     measure_room(depth, room);
     if (room <= 1) return;
