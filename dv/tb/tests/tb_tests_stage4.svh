@@ -132,7 +132,7 @@ class tb_m5_reuse_test extends tb_stage4_test;
     longint bound;
     longint reads_seen;
     if (!needs_default_lines()) return;
-    reused   = 0;
+    reused = 0;
     attached = 0;
     env.watchdog_limit = filler_latency + 20000;
     env.set_default_fp(64'h0);
@@ -157,8 +157,14 @@ class tb_m5_reuse_test extends tb_stage4_test;
       block_line = 4 + k / 15;
       queued     = depth - 5 + k % 3;
       gap        = k / 3;
-      phase($sformatf("round %0d: S in set %0d, block miss in set %0d, %0d reads ahead, gap %0d",
-                      k, s_set, t_set, queued, gap));
+      phase($sformatf(
+            "round %0d: S in set %0d, block miss in set %0d, %0d reads ahead, gap %0d",
+            k,
+            s_set,
+            t_set,
+            queued,
+            gap
+            ));
 
       // Step 1 takes the free MSHR
       env.far_mem.read_latency = fill_latency;
@@ -213,16 +219,17 @@ class tb_m5_reuse_test extends tb_stage4_test;
       // Step 3 must not wait for the unrelated operation
       bound = release_cycle + longint'(env.near_mem.read_latency) + 64;
       check(env.sb.entries[step3].done_cycle <= bound, $sformatf(
-            "step 3 answered at %0d, after the bound %0d", env.sb.entries[step3].done_cycle,
-            bound));
+            "step 3 answered at %0d, after the bound %0d", env.sb.entries[step3].done_cycle, bound
+            ));
       check(env.sb.entries[step3].done_cycle < env.sb.entries[step2].done_cycle,
             "step 3 answered after the block miss that took its MSHR");
       check(env.sb.entries[step1].done, "step 1 not answered");
     end
 
     // At least one round must reach the reuse while step 3 waits
-    $display("[%0d] %0d of %0d rounds reused the MSHR while step 3 waited, %0d answered from the fill",
-             env.cycle, reused, rounds, attached);
+    $display(
+        "[%0d] %0d of %0d rounds reused the MSHR while step 3 waited, %0d answered from the fill",
+        env.cycle, reused, rounds, attached);
     check(reused != 0, "no round reused the MSHR while step 3 waited");
     env.far_mem.read_latency = fill_latency;
     phase("waiting for the long misses");
@@ -298,8 +305,13 @@ class tb_dec_stage4_test extends tb_stage4_test;
       set   = 2 + k;
       line  = 3 + k % 5;
       ahead = room - 2 + k / 5;
-      phase($sformatf("round %0d: read of line %0d behind %0d reads, block miss on line 2 of set %0d",
-                      k, line, ahead, set));
+      phase($sformatf(
+            "round %0d: read of line %0d behind %0d reads, block miss on line 2 of set %0d",
+            k,
+            line,
+            ahead,
+            set
+            ));
 
       // Stall the near reads, the hit waits behind them and the block miss behind the hit
       env.near_mem.ar_ready_percent = 0;
@@ -335,8 +347,8 @@ class tb_dec_stage4_test extends tb_stage4_test;
       env.wait_idle();
       check_layout(set);
     end
-    $display("[%0d] %0d of %0d block misses checked behind a read held in the pipeline",
-             env.cycle, held, rounds);
+    $display("[%0d] %0d of %0d block misses checked behind a read held in the pipeline", env.cycle,
+             held, rounds);
   endtask
 
 endclass
