@@ -300,9 +300,12 @@ that changes the architecture is reviewed the same way and adds rows here.
      - Request held on an unrelated MSHR, released late and out of line order
      - Stage 4 clears its lookup hit for good in the first cycle it sees the MSHR idle.
        An MSHR is idle for at least one cycle between retirement and reallocation.
-     - Found by the pipeline model (Ordering Models, section Findings). No top-level test
-       forces the case. ``pipe_retire_after_lookup`` covers the retirement without the
-       reuse.
+     - Found by the pipeline model (Ordering Models, section Findings). ``m5_reuse``
+       passes in three geometries. Fifteen misses hold their MSHRs, so the block miss can
+       only take the MSHR that the read found, and the stalled near reads keep the read
+       in the pipeline while that MSHR retires and is taken again. The read is answered
+       through the near port before the block miss in every round.
+       ``pipe_retire_after_lookup`` covers the retirement without the reuse.
 
 Known issues
 ============
@@ -313,6 +316,8 @@ The following cases stay open in the current design:
   misses, maintenance and repair steps now hold only their set, but structural decisions
   still go one at a time, and a super-block miss waits while the previous placement is
   in flight.
-* No top-level test forces the MSHR reuse of M5.
+* The ports show neither MSHR indices nor pipeline stages, so ``m5_reuse`` infers the
+  MSHR reuse of M5 from the trace and the timing of the near reads. It has not been run
+  against a copy of the slice without the fix.
 * When another decision evicts a super-block before its repair step, that eviction writes
   back a failed line that a partial write made dirty (R6).

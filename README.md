@@ -151,13 +151,16 @@ and a far latency of 150 cycles.
   108 hits at up to 51 cycles. A hit to the bank that the decision writes in its hand-off
   cycle waits one cycle. The cause of the remaining cycle in the rounds at 49 has not
   been analysed.
-- No top-level test forces a stage 4 request whose MSHR retires and is reallocated while
-  it waits for the near port (Design Review, row M5). The case was found by the pipeline
-  model and fixed from a reading of the RTL.
-- A copy of the slice with the stage 4 condition taken out of a decision's hand-off (an
-  older request still in stage 4) passes `random`, `bm_policies`, `backpressure` and
-  `decision_overlap`, so no top-level test shows that the rule is needed. The pipeline
-  model finds a case without it (FAULT 11).
+- `m5_reuse` covers a stage 4 request whose MSHR retires and is allocated again while
+  it waits for the near port (Design Review, row M5) only as far as the ports show it.
+  Fifteen misses hold their MSHRs, so the block miss can take only the MSHR that the read
+  found, and the read is answered through the near port before the block miss in every
+  round. The MSHR index and the stage of the read are not visible, and the test has not
+  been run against a copy of the slice without the fix.
+- `dec_stage4` shows the stage 4 condition of a decision's hand-off only through the
+  trace. With the condition taken out (mutant m35) it fails because a block miss is
+  traced while an older read of its set still waits in stage 4 for the near port. No
+  wrong data or response order was seen in that run.
 - Structural decisions are taken one at a time. A block miss, maintenance step or repair
   step leaves stage 3 and holds only its set, but the placement entry and the decision
   entry are never busy together, so a second structural decision waits in stage 3, and
