@@ -29,7 +29,7 @@ class tb_stage4_test extends tb_corner_test;
 
   tb_stage4_scoreboard ssb;
 
-  // Requests that fill the near queue go to one resident line of this set
+  // Resident line that the stalled near reads go to
   int queue_set = 1;
   int queue_tag = 401;
 
@@ -166,7 +166,7 @@ class tb_m5_reuse_test extends tb_stage4_test;
             gap
             ));
 
-      // Step 1 takes the free MSHR
+      // Take the free MSHR with step 1
       env.far_mem.read_latency = fill_latency;
       reads_seen = env.far_mem.ar_count;
       step1 = env.sb.entries.size();
@@ -174,7 +174,7 @@ class tb_m5_reuse_test extends tb_stage4_test;
       while (env.far_mem.ar_count == reads_seen) @(posedge env.slice_vif.clk);
       far_line = line_addr(441, s_set, 1);
 
-      // Step 2 waits in the decision entry for that MSHR
+      // Send the block miss, which waits in the decision entry for that MSHR
       env.far_mem.read_latency = block_latency;
       trace_from = ssb.traced.size();
       step2 = env.sb.entries.size();
@@ -210,13 +210,15 @@ class tb_m5_reuse_test extends tb_stage4_test;
           taken_cycle, release_cycle, env.sb.entries[step3].done_cycle);
       check(env.sb.entries[step3].accept_cycle < fill_cycle,
             "step 3 was not accepted before the fill of step 1 returned");
+
       // Count the rounds where the block miss took the MSHR before step 3 could move on
       if (taken_cycle >= 0 && taken_cycle <= second_pulse &&
           env.sb.entries[step3].done_cycle > release_cycle)
         reused++;
       if (env.sb.entries[step3].done_cycle < release_cycle) attached++;
 
-      // Step 3 must not wait for the unrelated operation
+      // Check that step 3 did not wait for the unrelated operation. The bound leaves 64
+      // cycles for the reads queued ahead of it.
       bound = release_cycle + longint'(env.near_mem.read_latency) + 64;
       check(env.sb.entries[step3].done_cycle <= bound, $sformatf(
             "step 3 answered at %0d, after the bound %0d", env.sb.entries[step3].done_cycle, bound
@@ -226,7 +228,7 @@ class tb_m5_reuse_test extends tb_stage4_test;
       check(env.sb.entries[step1].done, "step 1 not answered");
     end
 
-    // At least one round must reach the reuse while step 3 waits
+    // Require at least one round with the reuse while step 3 waited
     $display(
         "[%0d] %0d of %0d rounds reused the MSHR while step 3 waited, %0d answered from the fill",
         env.cycle, reused, rounds, attached);
@@ -289,7 +291,7 @@ class tb_dec_stage4_test extends tb_stage4_test;
     if (!needs_default_lines()) return;
     held = 0;
 
-    // Residents with line 2 absent and lines 3 to 7 above it
+    // Load residents with line 2 absent and lines 3 to 7 above it
     phase("residents with a hole at line 2");
     env.set_default_fp(64'h0);
     send_read(queue_tag, queue_set, 0, 10);
@@ -313,7 +315,7 @@ class tb_dec_stage4_test extends tb_stage4_test;
             set
             ));
 
-      // Stall the near reads, the hit waits behind them and the block miss behind the hit
+      // Stall the near reads and queue the hit and the block miss behind them
       env.near_mem.ar_ready_percent = 0;
       trace_from = ssb.traced.size();
       first = env.sb.entries.size();
@@ -332,7 +334,7 @@ class tb_dec_stage4_test extends tb_stage4_test;
       $display("[%0d] round %0d: block miss decided at %0d, near reads released at %0d", env.cycle,
                k, taken_cycle, release_cycle);
 
-      // With the hit in stage 4 or behind it, the block miss must wait in stage 3
+      // Check that the block miss waited in stage 3 while the hit was in stage 4 or behind
       if (ahead >= room - 1) begin
         held++;
         check(taken_cycle > release_cycle, $sformatf(
