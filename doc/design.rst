@@ -743,7 +743,8 @@ from the upstream AR handshake.
      - Upstream R handshake.
 
 A near R beat that does not head its ID is written into the response buffer and read out
-in turn, which adds a cycle.
+in turn, which adds a cycle. A line copied from the far read buffer always takes that
+path, even when its read heads its ID.
 
 Synthesis
 =========

@@ -130,7 +130,7 @@ Performance tests
      - Idle and loaded hit latency, mean and maximum, at most near latency + 8, and at
        least 0.9 responses per cycle. The highest number of reads awaiting R and of far
        reads and writes outstanding is reported for both phases.
-     - Passes. The loaded maximum is 48 cycles on 2,048 sets and 47 on 64 sets.
+     - Passes. The loaded maximum is 48 cycles on 2,048 sets and 46 on 64 sets.
    * - ``miss_stream``
      - 1,024 super-block misses with 16-line footprints that read only the demanded line,
        then 256 misses whose 16 lines are all read under one hint with the reset
@@ -153,7 +153,7 @@ Performance tests
      - Row switches per 100 near operations, counted at the near port as consecutive AR,
        and consecutive AW, to different rows, equal ``ROW_SW_RD`` and ``ROW_SW_WR``, and
        batching lowers the figure by at least 10%. Data against the model.
-     - Fails, listed. Batching lowers the figure only from 47.4 to 45.7 on seed 1, because
+     - Fails, listed. Batching lowers the figure only from 47.9 to 45.5 on seed 1, because
        the near queue offers at most 8 operations to choose from
    * - ``holes``
      - The hole-slot workload of Porgy-LLC Slice Interface on 64 sets
@@ -430,9 +430,8 @@ in addition.
        another set must finish within near latency + 8 cycles, measured as in
        ``hit_stream``. Runs on the default build, 64 sets, 64 sets with 16 tags and 256
        sets with 32-line super-blocks.
-     - Fails, listed. On all four builds 4 of 576 hits exceed the target, at most 49
-       cycles against 48, while the same hits with no block miss ahead take at most 46.
-       With the decision in stage 3 it was 108 hits at up to 51 cycles.
+     - Passes. On all four builds the highest hit latency is 48 cycles, while the same
+       hits with no block miss ahead take at most 46.
    * - ``maint_overlap``
      - Four 8-line residents with dirty lines in each of eight sets. An invalidate of tag
        2 in four sets, then a flush from tag 3 in the second set to tag 4 in the fourth
@@ -601,14 +600,13 @@ Each counterexample of the Murphi models is written up as a test case in
      - None directed, ``decision_overlap`` reaches it by chance
    * - ``murphi_pipe_decision_after_s4``
      - Pipeline 11
-     - None. A copy of the slice without the rule passes ``random``, ``bm_policies``,
-       ``backpressure`` and ``decision_overlap``
+     - ``dec_stage4``, which fails on mutant m35 through the trace order
    * - ``murphi_pipe_decision_placement_exclusive``
      - Pipeline 12
      - ``decision_overlap``, ``placement_overlap``
    * - ``murphi_pipe_lookup_reused_mshr``
      - Pipeline 0 (finding)
-     - None
+     - ``m5_reuse``
 
 The three findings of Ordering Models, section Findings, are covered as follows. The
 ordering of far writes after full-write allocations is ``m1_full_write_far_order``, the

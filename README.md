@@ -82,7 +82,7 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make test` | Reference model self-test, unit testbenches and the top-level regression |
 | `make regs` | Regenerates the register header, the constant package and the register table from `sw/plc_regs.csv` |
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
-| `make mutants` | The mutant table (31 rows), each row run against its own test |
+| `make mutants` | The mutant table (32 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
 
