@@ -308,8 +308,9 @@ that changes the architecture is reviewed the same way and adds rows here.
        passes in three geometries. Fifteen misses hold their MSHRs, so the block miss can
        only take the MSHR that the read found, and the stalled near reads keep the read
        in the pipeline while that MSHR retires and is taken again. The read is answered
-       through the near port before the block miss in every round.
-       ``pipe_retire_after_lookup`` covers the retirement without the reuse.
+       through the near port before the block miss in every round. With the fix taken
+       out (mutant m36) the test stops on the ``a_near_kept`` assertion of the tag
+       pipeline. ``pipe_retire_after_lookup`` covers the retirement without the reuse.
 
 Known issues
 ============
@@ -321,8 +322,8 @@ The following cases stay open in the current design:
   still go one at a time, and a super-block miss waits while the previous placement is
   in flight.
 * The ports show neither MSHR indices nor pipeline stages, so ``m5_reuse`` infers the
-  MSHR reuse of M5 from the trace and the timing of the near reads. It has not been run
-  against a copy of the slice without the fix.
+  MSHR reuse of M5 from the trace and the timing of the near reads. Without the fix it
+  fails on an internal assertion, not on a port check.
 * A full write to a failed line that is decided after an early eviction of its
   super-block, while the failed far read is still out, stops the drop for that eviction
   (R6). The eviction then writes back the old slot contents of the line ahead of the

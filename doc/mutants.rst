@@ -7,8 +7,10 @@ units. Thirty were drawn first. Rows m10, m11 and m16 left the table when later 
 changes removed their lines, and later draws under the seeds ``porgy-llc-mutants-2`` and
 ``porgy-llc-mutants-3`` added m31 to m34. When the placement unit took over the
 super-block miss decision, rows m21, m22, m33 and m34 were redrawn by hand on the
-equivalent lines of ``plc_tag_place``, ``plc_tag_attach`` and ``plc_tag_lookup``. Each
-one is a deliberate test bug. It is applied only to a copy of the design in the
+equivalent lines of ``plc_tag_place``, ``plc_tag_attach`` and ``plc_tag_lookup``. Rows
+m35 and m36 were written by hand to check two stage 4 rules of ``plc_tag_pipe`` that the
+pipeline model found, against ``dec_stage4`` and ``m5_reuse``, and m08 was moved by hand
+to the link decode of the rewritten read order. Each one is a deliberate test bug. It is applied only to a copy of the design in the
 build folder and never to ``rtl/``, and no switch in the product selects it. A mutant is
 run against the one test that should catch it, and you learn from the outcome whether that
 test can see a fault on the line.

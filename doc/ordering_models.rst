@@ -432,7 +432,8 @@ hit in the retirement cycle, both in stage 3 and in a stalled stage 4. The slice
 turned a hit that waits for the near port into a hold insert (read from the RTL, not
 simulated). Stage 4 now clears its lookup hit for good in the first cycle it sees the
 MSHR idle, and an MSHR is idle for at least one cycle between retirement and
-reallocation. No top-level test forces the case.
+reallocation. ``m5_reuse`` forces the case as far as the ports allow, and a copy without
+the fix stops it on the ``a_near_kept`` assertion.
 
 With every stated rule in place, the models show that the review cases R1 to R4 and the
 two cases of the second review (a younger request overtaking a held one, and younger

@@ -606,7 +606,7 @@ Each counterexample of the Murphi models is written up as a test case in
      - ``decision_overlap``, ``placement_overlap``
    * - ``murphi_pipe_lookup_reused_mshr``
      - Pipeline 0 (finding)
-     - ``m5_reuse``
+     - ``m5_reuse``, which fails on mutant m36 through an assertion
 
 The three findings of Ordering Models, section Findings, are covered as follows. The
 ordering of far writes after full-write allocations is ``m1_full_write_far_order``, the

@@ -82,7 +82,7 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make test` | Reference model self-test, unit testbenches and the top-level regression |
 | `make regs` | Regenerates the register header, the constant package and the register table from `sw/plc_regs.csv` |
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
-| `make mutants` | The mutant table (32 rows), each row run against its own test |
+| `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
 
@@ -146,12 +146,11 @@ and a far latency of 150 cycles.
   attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims it takes
   about 39 cycles, because the placement waits about 17 cycles per miss to hand its
   victim group, and the next miss waits for the one placement entry.
-- `m5_reuse` covers a stage 4 request whose MSHR retires and is allocated again while
-  it waits for the near port (Design Review, row M5) only as far as the ports show it.
-  Fifteen misses hold their MSHRs, so the block miss can take only the MSHR that the read
-  found, and the read is answered through the near port before the block miss in every
-  round. The MSHR index and the stage of the read are not visible, and the test has not
-  been run against a copy of the slice without the fix.
+- `m5_reuse` forces a stage 4 request whose MSHR retires and is allocated again while
+  it waits for the near port (Design Review, row M5) as far as the ports allow. The MSHR
+  index and the stage of the read are not visible at the ports. A copy of the slice
+  without the stage 4 fix (mutant m36) fails the test on seeds 1 and 2 through the tag
+  pipeline's `a_near_kept` assertion, not through a port check.
 - `dec_stage4` shows the stage 4 condition of a decision's hand-off only through the
   trace. With the condition taken out (mutant m35) it fails because a block miss is
   traced while an older read of its set still waits in stage 4 for the near port. No
