@@ -33,7 +33,6 @@ typedef struct {
   int level;
   uint32_t key;
   int rank;
-  uint64_t failed;
   int repair;
 } entry_t;
 
@@ -136,6 +135,14 @@ static struct {
   int repairs_pending;
   int repair_set[MAX_ARMED];
   uint64_t repair_tag[MAX_ARMED];
+  int repair_id[MAX_ARMED];
+  int next_repair_id;
+
+  // Failed lines by line address, each held until the repair that owns it. The address
+  // outlives the residency, because an early eviction does not end the failure.
+  uint64_t failed_addr[MAX_ARMED];
+  int failed_repair[MAX_ARMED];
+  int failed_count;
 } model;
 
 // Small helpers
@@ -629,6 +636,29 @@ static void early_update(entry_t *entry) {
   }
 }
 
+// Failed lines
+
+static int line_failed(uint64_t line_addr) {
+  int i;
+  int count = 0;
+  for (i = 0; i < model.failed_count; i++)
+    if (model.failed_addr[i] == line_addr) count++;
+  return count;
+}
+
+static void clear_failed(uint64_t line_addr, int all, int repair) {
+  int i = 0;
+  while (i < model.failed_count) {
+    if (all ? model.failed_addr[i] == line_addr : model.failed_repair[i] == repair) {
+      model.failed_count--;
+      model.failed_addr[i] = model.failed_addr[model.failed_count];
+      model.failed_repair[i] = model.failed_repair[model.failed_count];
+    } else {
+      i++;
+    }
+  }
+}
+
 // Evictions
 
 static void evict_entry(int set_index, int way, int mode) {
@@ -651,7 +681,7 @@ static void evict_entry(int set_index, int way, int mode) {
     if (entry->state[line] != LS_DIRTY) continue;
     addr = line_address(entry->tag, set_index, line);
     node = map_find(&model.dirty, addr);
-    if (mode != EVICT_INVALIDATE && !((entry->failed >> line) & 1)) {
+    if (mode != EVICT_INVALIDATE && !line_failed(addr)) {
       writeback_t record;
       record.line_addr = (int64_t)addr;
       if (node)
@@ -690,24 +720,22 @@ static int take_armed(uint64_t line_addr) {
 static void fetch_lines(entry_t *entry, int set_index, uint64_t lines) {
   int line;
   for (line = 0; line < model.sb_lines; line++) {
+    uint64_t addr = line_address(entry->tag, set_index, line);
     if (!((lines >> line) & 1)) continue;
-    if (!take_armed(line_address(entry->tag, set_index, line))) continue;
-    entry->failed |= 1ull << line;
+    if (!take_armed(addr)) continue;
     if (!entry->repair && model.repairs_pending < MAX_ARMED) {
+      entry->repair = ++model.next_repair_id;
       model.repair_set[model.repairs_pending] = set_index;
       model.repair_tag[model.repairs_pending] = entry->tag;
+      model.repair_id[model.repairs_pending] = entry->repair;
       model.repairs_pending++;
     }
-    entry->repair = 1;
+    if (model.failed_count < MAX_ARMED) {
+      model.failed_addr[model.failed_count] = addr;
+      model.failed_repair[model.failed_count] = entry->repair;
+      model.failed_count++;
+    }
   }
-}
-
-static entry_t *find_entry(int set_index, uint64_t tag) {
-  set_t *set = set_get(set_index);
-  int way;
-  for (way = 0; way < model.tags; way++)
-    if (set->way[way].valid && set->way[way].tag == tag) return &set->way[way];
-  return NULL;
 }
 
 // Request handling
@@ -852,27 +880,34 @@ static void sb_miss(int set_index, uint64_t tag, int line, int hint, int write, 
   early_update(entry);
 }
 
-static void request(int64_t addr, int hint, int write, int full) {
+static uint64_t request_line_address(int64_t addr) {
+  return line_address(request_tag(addr), request_set(addr), request_line(addr));
+}
+
+// Decide one request and say whether a far read failure answers it. A hit on a failed line
+// fails, and so does a miss whose own fetch of the line failed, while a miss on a line that
+// an older decision failed is served normally.
+static int request(int64_t addr, int hint, int write, int full) {
+  uint64_t line_addr = request_line_address(addr);
   int line = request_line(addr);
   int set_index = request_set(addr);
   uint64_t tag = request_tag(addr);
   set_t *set = set_get(set_index);
+  int failed_before = line_failed(line_addr);
   int way;
 
   for (way = 0; way < model.tags; way++) {
     entry_t *entry = &set->way[way];
     if (!entry->valid || entry->tag != tag) continue;
-    if (entry->state[line] != LS_ABSENT)
+    if (entry->state[line] != LS_ABSENT) {
       hit(entry, set, way, line, write);
-    else
-      block_miss(set_index, way, line, write, full);
-    return;
+      return failed_before != 0;
+    }
+    block_miss(set_index, way, line, write, full);
+    return line_failed(line_addr) > failed_before;
   }
   sb_miss(set_index, tag, line, hint, write, full);
-}
-
-static uint64_t request_line_address(int64_t addr) {
-  return line_address(request_tag(addr), request_set(addr), request_line(addr));
+  return line_failed(line_addr) > failed_before;
 }
 
 // Interface
@@ -900,6 +935,8 @@ void plc_ref_reset(void) {
   model.count.hole_slots = (uint32_t)model.sets * ROW_SLOTS;
   model.armed_count = 0;
   model.repairs_pending = 0;
+  model.next_repair_id = 0;
+  model.failed_count = 0;
 }
 
 void plc_ref_init(int sets, int tags, int sb_lines, int slice_id) {
@@ -923,14 +960,10 @@ void plc_ref_init(int sets, int tags, int sb_lines, int slice_id) {
 int plc_ref_read(int64_t addr, int hint, svBitVecVal *data) {
   uint64_t line_addr = request_line_address(addr);
   const line_node_t *node;
-  const entry_t *entry;
   uint8_t bytes[LINE_BYTES];
 
-  request(addr, hint, 0, 0);
-
   // Fail the reads of a line whose far read failed, until a full write or the repair
-  entry = find_entry(request_set(addr), request_tag(addr));
-  if (entry && ((entry->failed >> request_line(addr)) & 1)) {
+  if (request(addr, hint, 0, 0)) {
     memset(data, 0, LINE_BYTES);
     return RESP_SLVERR;
   }
@@ -947,18 +980,17 @@ int plc_ref_write(int64_t addr, int hint, const svBitVecVal *data, const svBitVe
   uint64_t line_addr = request_line_address(addr);
   uint8_t bytes[LINE_BYTES];
   line_node_t *node;
-  entry_t *entry;
   int full = strb[0] == 0xFFFFFFFFu && strb[1] == 0xFFFFFFFFu;
+  int failed;
   int byte;
 
-  request(addr, hint, 1, full);
+  failed = request(addr, hint, 1, full);
 
   // A full write replaces failed fill data, and a partial write to it fails unmerged
-  entry = find_entry(request_set(addr), request_tag(addr));
-  if (entry && ((entry->failed >> request_line(addr)) & 1)) {
-    if (!full) return RESP_SLVERR;
-    entry->failed &= ~(1ull << request_line(addr));
-  }
+  if (full)
+    clear_failed(line_addr, 1, 0);
+  else if (failed)
+    return RESP_SLVERR;
 
   // Merge the strobed bytes over the current line
   node = map_find(&model.dirty, line_addr);
@@ -980,6 +1012,7 @@ int plc_ref_repair(int set_index, int64_t tag) {
   set_t *set = set_get(set_index);
   event_t event;
   int pending;
+  int repair;
   int way;
 
   // Take the oldest repair still owed to this super-block
@@ -987,10 +1020,12 @@ int plc_ref_repair(int set_index, int64_t tag) {
     if (model.repair_set[pending] == set_index && model.repair_tag[pending] == (uint64_t)tag)
       break;
   if (pending == model.repairs_pending) return 0;
+  repair = model.repair_id[pending];
   model.repairs_pending--;
   for (; pending < model.repairs_pending; pending++) {
     model.repair_set[pending] = model.repair_set[pending + 1];
     model.repair_tag[pending] = model.repair_tag[pending + 1];
+    model.repair_id[pending] = model.repair_id[pending + 1];
   }
 
   memset(&event, 0, sizeof(event));
@@ -1007,6 +1042,9 @@ int plc_ref_repair(int set_index, int64_t tag) {
     evict_entry(set_index, way, EVICT_REPAIR);
     rank_compact(set);
   }
+
+  // Drop the failures this repair owns once the eviction has skipped them
+  clear_failed(0, 0, repair);
   queue_push(&model.events, &event);
   return 1;
 }
