@@ -934,6 +934,68 @@ static void case_far_read_error(void) {
   end_case();
 }
 
+static void case_failed_refetch(void) {
+  svBitVecVal data[WORDS];
+  svBitVecVal part[WORDS];
+  const svBitVecVal strb[2] = {0x0000FFFFu, 0x0u};
+  int64_t back_addr;
+  int resp;
+  int tag;
+  begin_case("failed line kept across an early eviction");
+  setup(64, 8, 64, 0);
+  set_default_fp(fp_lines(16));
+
+  // Fail line 0 of tag 9, then evict it with eight other tags
+  plc_ref_fail_far_read(line_addr(9, 40, 0));
+  resp = plc_ref_read(address(9, 40, 0), 1, data);
+  expect(resp == 2, "miss whose own read fails answers %d", resp);
+  for (tag = 10; tag <= 17; tag++) read_line((uint64_t)tag, 40, 0, 2, NULL);
+  drain_events();
+  while (plc_ref_writeback_pop(&back_addr, data)) {
+  }
+
+  // Refetch without line 0, then miss and hit on it before the repair
+  set_default_fp(fp_lines(16) & ~1ull);
+  read_line(9, 40, 3, 3, NULL);
+  read_line(9, 40, 0, 4, data);
+  expect_pattern(data, line_addr(9, 40, 0));
+  resp = plc_ref_read(address(9, 40, 0), 4, data);
+  expect(resp == 2, "hit on the failed line of the new residency answers %d", resp);
+  fill_data(part, 0x61);
+  resp = plc_ref_write(address(9, 40, 0), 4, part, strb);
+  expect(resp == 2, "partial write hit on the failed line answers %d", resp);
+  drain_events();
+
+  // Repair evicts the new residency and drops the failed line
+  expect(plc_ref_repair(40, 9) == 1, "repair of tag 9 accepted");
+  expect(!plc_ref_writeback_pop(&back_addr, data), "failed line written back by the repair");
+  drain_events();
+  read_line(9, 40, 0, 5, data);
+  expect_pattern(data, line_addr(9, 40, 0));
+  read_line(9, 40, 0, 5, NULL);
+
+  // A full write ends the failure of a line in a new residency
+  plc_ref_fail_far_read(line_addr(20, 41, 2));
+  set_default_fp(fp_lines(16));
+  read_line(20, 41, 0, 6, NULL);
+  for (tag = 21; tag <= 28; tag++) read_line((uint64_t)tag, 41, 0, 7, NULL);
+  read_line(20, 41, 5, 8, NULL);
+  resp = plc_ref_read(address(20, 41, 2), 8, data);
+  expect(resp == 2, "hit on line 2 before the full write answers %d", resp);
+  write_line(20, 41, 2, 8, part, full_strb);
+  read_line(20, 41, 2, 8, data);
+  expect(memcmp(data, part, sizeof(part)) == 0, "read after the full write");
+  drain_events();
+  while (plc_ref_writeback_pop(&back_addr, data)) {
+  }
+  expect(plc_ref_repair(41, 20) == 1, "repair of tag 20 accepted");
+  expect(plc_ref_writeback_pop(&back_addr, data) && back_addr == line_addr(20, 41, 2) &&
+             memcmp(data, part, sizeof(part)) == 0,
+         "repair writes back the full write of line 2");
+  expect(plc_ref_repairs_pending() == 0, "repairs pending %d", plc_ref_repairs_pending());
+  end_case();
+}
+
 static void case_strobes(void) {
   svBitVecVal first[WORDS];
   svBitVecVal second[WORDS];
@@ -1232,6 +1294,7 @@ int main(void) {
   case_predictor_replacement();
   case_maintenance();
   case_far_read_error();
+  case_failed_refetch();
   case_strobes();
   case_trace_layout();
   case_random();
