@@ -310,6 +310,13 @@ interrupt.
        never written back, lines 10 and 12 are written back once, and line 7 reads back
        the old far data.
      - Passes
+   * - ``r6_refetch``
+     - A far read error on line 0 of a 16-line fill, given early while the rest of the
+       fill is held, then eight more tags that evict the super-block before its repair
+       (review row R6). A new miss fetches the super-block again without line 0, a miss on
+       line 0 is served normally and a hit on it before the repair gets SLVERR. After the
+       repair, line 0 reads the old far data. Run in two geometries.
+     - Not run yet
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
        a partial write before it in two of three rounds and a partial write after it in

@@ -113,6 +113,10 @@ package tb_test_pkg;
         tb_r6_evict_failed_test t = new(name, env);
         test = t;
       end
+      "r6_refetch": begin
+        tb_r6_refetch_test t = new(name, env);
+        test = t;
+      end
       "err_reset": begin
         tb_err_reset_test t = new(name, env);
         test = t;

@@ -872,6 +872,111 @@ class tb_r6_evict_failed_test extends tb_error_test;
 
 endclass
 
+class tb_r6_refetch_test extends tb_error_test;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Whether the far read of a line has been issued
+  function bit far_read_issued(int tag, int set, int line);
+    foreach (env.far_mem.reads[i])
+    if (longint'(env.far_mem.reads[i].addr) >> 6 == esb.line_key(env.addr_of(tag, set, line)))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Wait for the far read error with a timeout
+  task wait_far_read_error(int limit);
+    longint start;
+    start = env.cycle;
+    while (env.far_mem.read_errors == 0 && env.cycle - start < longint'(limit))
+      @(posedge env.slice_vif.clk);
+  endtask
+
+  // A super-block miss fails line 0, which comes back early while the far reads of its other
+  // lines are held. Other tags evict the super-block before its repair, and a new miss then
+  // fetches it again. A miss on line 0 in the new residency is served normally and a hit on
+  // it gets SLVERR until the repair step, after which line 0 reads normally.
+  task body();
+    int set;
+    int tag;
+    int order;
+    int miss;
+    int refetch;
+    int line_miss;
+    int line_hit;
+    int after;
+
+    if (!needs_default_lines()) return;
+    set = 40;
+    tag = 11;
+    set_irq_enable(32'h2);
+    env.set_default_fp(lines(0, 15));
+
+    // Let the failing read of line 0 through and hold the rest of the fill
+    phase("fill with a far read error on line 0");
+    env.far_mem.read_latency = 20;
+    esb.fail_far_read(env.addr_of(tag, set, 0));
+    read_at(tag, set, 0, 1, miss);
+    while (!far_read_issued(tag, set, 0)) @(posedge env.slice_vif.clk);
+    env.far_mem.read_latency = 4000;
+    wait_far_read_error(1000);
+    check(env.far_mem.read_errors == 1, "far read error of line 0 not given early");
+    check(env.far_mem.outstanding() != 0, "whole fill arrived with the failed line");
+    write_at(tag, set, 5, 2, rng.line(), rng.strobes(), order);
+
+    // Evict the super-block with other tags of the set
+    phase("evict the super-block before its repair");
+    for (int t = 1; t <= TAGS; t++) read_at(tag + t, set, 0, 3, order);
+    check(esb.repairs == 0, "repair step traced before the eviction was decided");
+
+    // Fetch the super-block again without line 0, then miss and hit on line 0
+    phase("new residency before the repair");
+    env.set_default_fp(lines(1, 15));
+    read_at(tag, set, 3, 4, refetch);
+    read_at(tag, set, 0, 5, line_miss);
+    read_at(tag, set, 0, 6, line_hit);
+    check(esb.repairs == 0, "repair step traced before the new residency was read");
+
+    // Release the held fills and let the repair step run
+    phase("repair");
+    env.far_mem.read_latency = 150;
+    env.drain();
+
+    // Check the model's answers once the repair has been placed in its order
+    check(env.sb.entries[miss].expected_resp == int'(RESP_SLVERR),
+          "model answers the failed miss OKAY");
+    check(env.sb.entries[refetch].expected_resp == int'(RESP_OKAY),
+          "model fails the new miss of the super-block");
+    check(env.sb.entries[line_miss].expected_resp == int'(RESP_OKAY),
+          "model fails the miss on the failed line");
+    check(env.sb.entries[line_hit].expected_resp == int'(RESP_SLVERR),
+          "model answers a hit on the failed line OKAY before the repair");
+    check(env.far_mem.read_errors == 1, $sformatf(
+          "%0d far read errors given, expected 1", env.far_mem.read_errors));
+    check(esb.repairs == 1, $sformatf("%0d repair steps traced, expected 1", esb.repairs));
+    expect_error_counts();
+    expect_capture("far read error");
+    clear_error("far read error");
+
+    // Read the super-block after the repair
+    phase("read back after the repair");
+    read_at(tag, set, 0, 7, after);
+    read_at(tag, set, 0, 7, order);
+    read_at(tag, set, 5, 8, order);
+    read_at(tag, set, 3, 8, order);
+    env.wait_idle();
+    env.sb.feed_all();
+    check(env.sb.entries[after].expected_resp == int'(RESP_OKAY),
+          "model fails line 0 after the repair");
+    check(esb.slverr_reads == 2, $sformatf(
+          "%0d reads answered SLVERR, expected 2", esb.slverr_reads));
+    close_errors();
+  endtask
+
+endclass
+
 class tb_err_reset_test extends tb_error_test;
 
   tb_traffic traffic;
