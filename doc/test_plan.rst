@@ -316,7 +316,7 @@ interrupt.
        (review row R6). A new miss fetches the super-block again without line 0, a miss on
        line 0 is served normally and a hit on it before the repair gets SLVERR. After the
        repair, line 0 reads the old far data. Run in two geometries.
-     - Not run yet
+     - Passes
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
        a partial write before it in two of three rounds and a partial write after it in
