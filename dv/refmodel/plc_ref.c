@@ -646,16 +646,29 @@ static int line_failed(uint64_t line_addr) {
   return count;
 }
 
-static void clear_failed(uint64_t line_addr, int all, int repair) {
+static void drop_failed(int index) {
+  model.failed_count--;
+  model.failed_addr[index] = model.failed_addr[model.failed_count];
+  model.failed_repair[index] = model.failed_repair[model.failed_count];
+}
+
+static void clear_failed_line(uint64_t line_addr) {
   int i = 0;
   while (i < model.failed_count) {
-    if (all ? model.failed_addr[i] == line_addr : model.failed_repair[i] == repair) {
-      model.failed_count--;
-      model.failed_addr[i] = model.failed_addr[model.failed_count];
-      model.failed_repair[i] = model.failed_repair[model.failed_count];
-    } else {
+    if (model.failed_addr[i] == line_addr)
+      drop_failed(i);
+    else
       i++;
-    }
+  }
+}
+
+static void clear_failed_repair(int repair) {
+  int i = 0;
+  while (i < model.failed_count) {
+    if (model.failed_repair[i] == repair)
+      drop_failed(i);
+    else
+      i++;
   }
 }
 
@@ -988,7 +1001,7 @@ int plc_ref_write(int64_t addr, int hint, const svBitVecVal *data, const svBitVe
 
   // A full write replaces failed fill data, and a partial write to it fails unmerged
   if (full)
-    clear_failed(line_addr, 1, 0);
+    clear_failed_line(line_addr);
   else if (failed)
     return RESP_SLVERR;
 
@@ -1044,7 +1057,7 @@ int plc_ref_repair(int set_index, int64_t tag) {
   }
 
   // Drop the failures this repair owns once the eviction has skipped them
-  clear_failed(0, 0, repair);
+  clear_failed_repair(repair);
   queue_push(&model.events, &event);
   return 1;
 }
