@@ -328,5 +328,7 @@ The following cases stay open in the current design:
   super-block, while the failed far read is still out, stops the drop for that eviction
   (R6). The eviction then writes back the old slot contents of the line ahead of the
   full write's own write-back. No test forces the case.
-* No top-level test forces a miss that fetches a failed line again before its repair
-  (R6). Only the ``miss_engine`` unit test covers that rule.
+* ``r6_refetch`` fetches a failed super-block again before its repair, but writes
+  nothing to the failed line in the new residency. Whether such a line, once a partial
+  write made it dirty, is written back before the repair is not stated in the Slice
+  Interface. The RTL writes it back and the reference model drops it (R6).

@@ -189,6 +189,11 @@ and a far latency of 150 cycles.
   were added. Registering the near R channel would cost a cycle of hit latency, which
   is at its bound. `plc_attach` alone has +65.3 ps, and the victim selector alone passes
   at both sizes.
+- The specification does not say whether a failed line that a later miss fetched again,
+  and that a partial write then made dirty in the new residency, is written back before
+  the repair step. The RTL writes it back, because the fetch gave it defined data, and
+  the reference model drops it like any other failed line. No test reaches the case
+  (`r6_refetch` writes nothing to the failed line in the new residency).
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
 - Two properties are still proved only on the cut layouts of the whole-selector tasks:
