@@ -130,10 +130,10 @@ and a far latency of 150 cycles.
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,498,553 states (pipeline with the decision entry, one set, the default). The two-set pipeline run (`SIDE_SBS=1`) found no error in 80,870,000 states but was stopped before it finished, so it is not a pass | `make model` |
 | Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
-| Cell count, whole slice | None stated | 1,157,750 cells, 304,772 µm² | `make synth` |
+| Cell count, whole slice | None stated | 1,247,956 cells, 315,056 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | -166.5 ps, 2,916 failing endpoints (missed) | `make synth` |
-| Worst paths, whole slice | None stated | The near R ID into the head and link registers of the read order of `plc_resp_sched`, -166.5 ps, 48 logic levels. Every failing endpoint is in that read order | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed) | `make synth` |
+| Worst paths, whole slice | None stated | The tag pipeline's CAM query through the stage 2 attach decision and the predictor look-up enable into the predictor's forward register, -341.9 ps, 69 logic levels. Every failing endpoint is in `plc_predictor`. The read order of `plc_resp_sched` now has +84.7 ps | `make synth` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
@@ -178,17 +178,17 @@ and a far latency of 150 cycles.
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
   admitted about 2,050 requests.
-- The slice misses 333 MHz in `make synth`: -166.5 ps worst slack, with all 2,916
-  failing endpoints in the read order of `plc_resp_sched`. The path starts at the near R
-  ID and ends at the read order's head and link registers. It had +361.5 ps before the
-  far read buffer copy port of attached reads was added to the response scheduler. The
-  netlist names do not show which cells in between grew, and the path was not traced
-  further. The
-  whole-slice rows come from the build with the off-path one-step decisions, before the
-  shared victim listing (outputs unchanged) and the stage 4 retirement fix (two lines)
-  were added. Registering the near R channel would cost a cycle of hit latency, which
-  is at its bound. `plc_attach` alone has +65.3 ps, and the victim selector alone passes
-  at both sizes.
+- The slice misses 333 MHz in `make synth`: -341.9 ps worst slack, with 21 failing
+  endpoints, all in `plc_predictor`. The path starts at the tag pipeline's CAM query,
+  runs about 1,500 ps through the stage 2 attach decision in `plc_tag_attach` to the
+  predictor look-up enable, and ends at the predictor's forward register, whose compare
+  follows the look-up select of the read index. Timed on the netlist of the previous
+  build, the same endpoint had +130.4 ps. The predictor's RTL did not change, and in the
+  new netlist one unbuffered net inside it takes 656 ps, so the miss comes from how that
+  module was mapped on a path that had little margin. Comparing the merge index with
+  both read indexes ahead of the select would take the look-up enable off the compare,
+  but that change was not made or synthesized. The read order of `plc_resp_sched`, which
+  failed by -166.5 ps in the previous build, now has +84.7 ps.
 - The specification does not say whether a failed line that a later miss fetched again,
   and that a partial write then made dirty in the new residency, is written back before
   the repair step. The RTL writes it back, because the fetch gave it defined data, and
