@@ -203,7 +203,7 @@ Results
 =======
 
 The table below is the outcome of one ``make mutants`` run (the run of ``.ci/run``) on all
-31 rows. It printed ``30 passed, 0 failed``.
+33 rows. It printed ``32 passed, 0 failed``.
 
 .. list-table::
    :header-rows: 1
@@ -212,9 +212,9 @@ The table below is the outcome of one ``make mutants`` run (the run of ``.ci/run
    * - Outcome
      - Rows
    * - killed by a failing check
-     - m01 to m04, m06, m09, m17, m22 to m26, m31 to m34
+     - m01 to m04, m06, m09, m17, m22 to m26, m31 to m35
    * - killed by an assertion
-     - m07, m08, m12, m14, m15, m18 to m21, m27 to m30
+     - m07, m08, m12, m14, m15, m18 to m21, m27 to m30, m36
    * - killed by the cycle watchdog
      - m05
    * - survived, waived

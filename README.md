@@ -129,7 +129,7 @@ and a far latency of 150 cycles.
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,498,553 states (pipeline with the decision entry, one set, the default). The two-set pipeline run (`SIDE_SBS=1`) found no error in 80,870,000 states but was stopped before it finished, so it is not a pass | `make model` |
-| Mutants (31 rows) | Every row killed, at most two waived | 30 killed, m13 waived | `make mutants` |
+| Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 1,247,956 cells, 315,056 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed) | `make synth` |
