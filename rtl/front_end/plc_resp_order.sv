@@ -31,32 +31,6 @@ module plc_resp_order
 
   localparam int unsigned IDS = 2 ** ID_W;
 
-  // Decode an entry index or an ID
-  // Both halves are decoded first and then combined, which keeps the fanout of each
-  // index bit at the size of one half.
-  function automatic logic [ENTRIES-1:0] entry_decode(input logic valid,
-                                                      input logic [IDX_W-1:0] index);
-    localparam int unsigned LOW_W = IDX_W / 2;
-    logic [2**LOW_W-1:0] low;
-    logic [2**(IDX_W-LOW_W)-1:0] high;
-    for (int i = 0; i < 2 ** LOW_W; i++) low[i] = index[LOW_W-1:0] == LOW_W'(i);
-    for (int i = 0; i < 2 ** (IDX_W - LOW_W); i++) begin
-      high[i] = valid && index[IDX_W-1:LOW_W] == (IDX_W - LOW_W)'(i);
-    end
-    for (int i = 0; i < ENTRIES; i++) entry_decode[i] = high[i>>LOW_W] && low[i%(2**LOW_W)];
-  endfunction
-
-  function automatic logic [IDS-1:0] id_decode(input logic valid, input logic [ID_W-1:0] id);
-    localparam int unsigned LOW_W = ID_W / 2;
-    logic [2**LOW_W-1:0] low;
-    logic [2**(ID_W-LOW_W)-1:0] high;
-    for (int i = 0; i < 2 ** LOW_W; i++) low[i] = id[LOW_W-1:0] == LOW_W'(i);
-    for (int i = 0; i < 2 ** (ID_W - LOW_W); i++) begin
-      high[i] = valid && id[ID_W-1:LOW_W] == (ID_W - LOW_W)'(i);
-    end
-    for (int i = 0; i < IDS; i++) id_decode[i] = high[i>>LOW_W] && low[i%(2**LOW_W)];
-  endfunction
-
   // Entry state
   logic [ENTRIES-1:0]            pending_q;
   logic [ENTRIES-1:0]            ready_q;
@@ -91,8 +65,24 @@ module plc_resp_order
   end
 
   assign issue_closes_id = (issue_vec_i & ~has_next_q) != '0;
-  assign issue_pass = entry_decode(issue_has_next, issue_next);
-  assign issue_close = id_decode(issue_closes_id, issue_id);
+
+  plc_decode #(
+      .ENTRIES(ENTRIES),
+      .IDX_W  (IDX_W)
+  ) u_pass_decode (
+      .valid_i (issue_has_next),
+      .index_i (issue_next),
+      .onehot_o(issue_pass)
+  );
+
+  plc_decode #(
+      .ENTRIES(IDS),
+      .IDX_W  (ID_W)
+  ) u_close_decode (
+      .valid_i (issue_closes_id),
+      .index_i (issue_id),
+      .onehot_o(issue_close)
+  );
 
   // Link a new entry behind the tail of its ID
   // The link is written even when the tail issues in the same cycle, because the issue
@@ -108,8 +98,24 @@ module plc_resp_order
   assign alloc_tail = tail_q[alloc_id_i];
   assign alloc_behind_issue = alloc_busy && issue_vec_i[alloc_tail];
   assign alloc_link = alloc_valid_i && alloc_busy;
-  assign alloc_vec = entry_decode(alloc_valid_i, alloc_idx_i);
-  assign link_vec = entry_decode(alloc_link, alloc_tail);
+
+  plc_decode #(
+      .ENTRIES(ENTRIES),
+      .IDX_W  (IDX_W)
+  ) u_alloc_decode (
+      .valid_i (alloc_valid_i),
+      .index_i (alloc_idx_i),
+      .onehot_o(alloc_vec)
+  );
+
+  plc_decode #(
+      .ENTRIES(ENTRIES),
+      .IDX_W  (IDX_W)
+  ) u_link_decode (
+      .valid_i (alloc_link),
+      .index_i (alloc_tail),
+      .onehot_o(link_vec)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,7 +205,7 @@ module plc_resp_order
 
   // Checks
   `PLC_ASSERT(a_alloc_free, alloc_valid_i |-> !pending_q[alloc_idx_i])
-  `PLC_ASSERT(a_issue_vec, issue_vec_i == entry_decode(issue_valid_i, issue_idx_i))
+  `PLC_ASSERT(a_issue_vec, issue_vec_i == (issue_valid_i ? ENTRIES'(1) << issue_idx_i : '0))
   `PLC_ASSERT(a_issue_head, issue_valid_i |-> head_o[issue_idx_i])
   `PLC_ASSERT(a_issue_ready, issue_valid_i |-> ready_q[issue_idx_i] || set_ready_i[issue_idx_i])
   `PLC_ASSERT(a_ready_pending, (set_ready_i & ~pending_q) == '0)

@@ -69,23 +69,6 @@ module plc_resp_sched
     logic                  last;
   } r_beat_t;
 
-  // Decode a response buffer index
-  // Both halves are decoded first and then combined, which keeps the fanout of each
-  // index bit at the size of one half.
-  function automatic logic [RBUF_ENTRIES-1:0] rbuf_decode(input logic valid,
-                                                          input logic [RBUF_IDX_W-1:0] index);
-    localparam int unsigned LOW_W = RBUF_IDX_W / 2;
-    logic [2**LOW_W-1:0] low;
-    logic [2**(RBUF_IDX_W-LOW_W)-1:0] high;
-    for (int i = 0; i < 2 ** LOW_W; i++) low[i] = index[LOW_W-1:0] == LOW_W'(i);
-    for (int i = 0; i < 2 ** (RBUF_IDX_W - LOW_W); i++) begin
-      high[i] = valid && index[RBUF_IDX_W-1:LOW_W] == (RBUF_IDX_W - LOW_W)'(i);
-    end
-    for (int i = 0; i < RBUF_ENTRIES; i++) begin
-      rbuf_decode[i] = high[i>>LOW_W] && low[i%(2**LOW_W)];
-    end
-  endfunction
-
   // Decode the two writers of the response buffer
   // The near write index arrives late, so it is used only in decoded form. The copy
   // port, whose timing is early, selects the RAM write address and data.
@@ -95,8 +78,24 @@ module plc_resp_sched
   logic [  RBUF_IDX_W-1:0] rbuf_wr_idx;
   logic [      DATA_W-1:0] rbuf_wr_data;
 
-  assign near_wr      = rbuf_decode(rbuf_wr_en_i, rbuf_wr_idx_i);
-  assign copy_wr      = rbuf_decode(copy_wr_en_i, copy_wr_idx_i);
+  plc_decode #(
+      .ENTRIES(RBUF_ENTRIES),
+      .IDX_W  (RBUF_IDX_W)
+  ) u_near_decode (
+      .valid_i (rbuf_wr_en_i),
+      .index_i (rbuf_wr_idx_i),
+      .onehot_o(near_wr)
+  );
+
+  plc_decode #(
+      .ENTRIES(RBUF_ENTRIES),
+      .IDX_W  (RBUF_IDX_W)
+  ) u_copy_decode (
+      .valid_i (copy_wr_en_i),
+      .index_i (copy_wr_idx_i),
+      .onehot_o(copy_wr)
+  );
+
   assign rbuf_wr_en   = rbuf_wr_en_i || copy_wr_en_i;
   assign rbuf_wr_idx  = copy_wr_en_i ? copy_wr_idx_i : rbuf_wr_idx_i;
   assign rbuf_wr_data = copy_wr_en_i ? copy_wr_data_i : rbuf_wr_data_i;
@@ -149,6 +148,7 @@ module plc_resp_sched
   logic                              rd_issue;
   logic [  RBUF_IDX_W-1:0]           rd_issue_idx;
   logic [RBUF_ENTRIES-1:0]           rd_issue_vec;
+  logic [RBUF_ENTRIES-1:0]           rd_pick_vec;
   logic [RBUF_ENTRIES-1:0]           rd_head;
   logic                              rd_pick_valid;
   logic [  RBUF_IDX_W-1:0]           rd_pick_idx;
@@ -221,7 +221,16 @@ module plc_resp_sched
 
   assign rd_issue = bypass || pick;
   assign rd_issue_idx = rd_pick_valid ? rd_pick_idx : rbuf_wr_idx_i;
-  assign rd_issue_vec = rbuf_decode(pick, rd_pick_idx) | bypass_vec;
+  assign rd_issue_vec = rd_pick_vec | bypass_vec;
+
+  plc_decode #(
+      .ENTRIES(RBUF_ENTRIES),
+      .IDX_W  (RBUF_IDX_W)
+  ) u_pick_decode (
+      .valid_i (pick),
+      .index_i (rd_pick_idx),
+      .onehot_o(rd_pick_vec)
+  );
 
   // Response buffer
   logic [DATA_W-1:0] rbuf_rd_data;
@@ -367,9 +376,14 @@ module plc_resp_sched
     if (wr_drained_i && !wr_ready_at_alloc) wr_set_ready[wr_drained_idx_i] = 1'b1;
   end
 
-  always_comb begin
-    for (int i = 0; i < WDB_ENTRIES; i++) wr_issue_vec[i] = b_load && wr_pick_idx == WDB_IDX_W'(i);
-  end
+  plc_decode #(
+      .ENTRIES(WDB_ENTRIES),
+      .IDX_W  (WDB_IDX_W)
+  ) u_b_decode (
+      .valid_i (b_load),
+      .index_i (wr_pick_idx),
+      .onehot_o(wr_issue_vec)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
