@@ -68,6 +68,9 @@ class tb_mem_model;
   int write_error_percent = 0;
   tb_mem_fault faults[$];
   tb_mem_error injected[$];
+
+  // Lines whose read responses are held back until a test releases them
+  bit held_lines[longint];
   longint read_errors;
   longint write_errors;
 
@@ -136,6 +139,7 @@ class tb_mem_model;
     b_current = null;
     faults.delete();
     injected.delete();
+    held_lines.delete();
     read_errors  = 0;
     write_errors = 0;
     epoch++;
@@ -170,6 +174,35 @@ class tb_mem_model;
     fault.data = data;
     fault.strb = strb;
     faults.push_back(fault);
+  endfunction
+
+  // Hold the R of every read of one line, issued or still to come, until it is released
+  function void hold_read(bit [47:0] addr);
+    held_lines[longint'(addr)>>6] = 1'b1;
+  endfunction
+
+  function void release_read(bit [47:0] addr);
+    held_lines.delete(longint'(addr) >> 6);
+  endfunction
+
+  function void release_all();
+    held_lines.delete();
+  endfunction
+
+  // Reads issued and waiting on a hold
+  function int held_reads();
+    int count;
+    count = 0;
+    foreach (reads[i]) if (held_lines.exists(longint'(reads[i].addr) >> 6)) count++;
+    return count;
+  endfunction
+
+  function bit read_held(bit [47:0] addr);
+    longint line_addr;
+    line_addr = longint'(addr) >> 6;
+    if (!held_lines.exists(line_addr)) return 1'b0;
+    foreach (reads[i]) if (longint'(reads[i].addr) >> 6 == line_addr) return 1'b1;
+    return 1'b0;
   endfunction
 
   function int armed_faults();
@@ -284,7 +317,9 @@ class tb_mem_model;
 
     // Return a due read, any ID first
     if (r_current == null) begin
-      foreach (reads[i]) if (reads[i].due <= cycle) ready.push_back(i);
+      foreach (reads[i])
+      if (reads[i].due <= cycle && !held_lines.exists(longint'(reads[i].addr) >> 6))
+        ready.push_back(i);
       if (ready.size() != 0) begin
         r_current = reads[ready[rng.range(0, ready.size()-1)]];
         r_current.failed = pick_error(1'b1, r_current.addr, null);

@@ -37,10 +37,13 @@ class tb_r2_test extends tb_test;
     super.new(name, env);
   endfunction
 
-  // A flush evicts V behind filling S, then a block miss grows S into V's slots
+  // A flush evicts V behind filling S, then a block miss grows S into V's slots. The far
+  // reads of S are held until the block miss is accepted, so the fill is still running at
+  // the flush step on every seed.
   task body();
     int set;
     bit busy_fill;
+    longint start;
     if (!needs_default_lines()) return;
     set = 2;
     phase("dirty V at slot 0, three full super-blocks after it");
@@ -52,17 +55,28 @@ class tb_r2_test extends tb_test;
     for (int t = 34; t < 37; t++) send_read(t, set, 0, 2);
     env.drain();
 
+    // Hold the fill of S in the far model
     phase("S fills the last 48 slots while V is flushed");
+    for (int l = 0; l < 48; l++) env.far_mem.hold_read(env.addr_of(37, set, l));
     env.set_default_fp(lines(0, 47));
     send_read(37, set, 0, 3);
+    start = env.cycle;
+    while (env.far_mem.held_reads() < 48 && env.cycle - start < 2000) env.wait_cycles(1);
+    check(env.far_mem.held_reads() == 48, $sformatf(
+          "%0d far reads of S held, expected 48", env.far_mem.held_reads()));
+
+    // Flush V, then grow S past its fill
     env.reg_write(12'h030, 32'h1);
     env.wait_maint_step(set);
-    busy_fill = env.far_mem.outstanding() != 0;
+    busy_fill = env.far_mem.held_reads() != 0;
     send_read(37, set, SB_LINES - 1, 4);
     send_read(37, set, 30, 5);
     send_read(33, set, 1, 6);
     send_read(33, set, 0, 7);
     check(busy_fill, "S's fill ended before the flush step");
+
+    phase("release the fill of S");
+    env.far_mem.release_all();
     env.wait_maint_done(SETS * 20 + 20000);
   endtask
 
