@@ -1184,6 +1184,16 @@ before the repair is still answered SLVERR, and a miss on that line is served no
   dirty line.
 * Requests to the other lines of the super-block complete normally, and their writes
   reach far memory through the repair.
+* An eviction by a miss, a maintenance step or the repair step writes back a failed line
+  only when a full write to it was decided between the failing miss and that eviction,
+  or when the evicted residency fetched the line again as described next. This holds
+  also when the failing far read is still outstanding at the eviction.
+* A later miss can fetch a failed line again, in a new residency of the super-block,
+  before the repair step. When that far read succeeds, the slot holds defined data. The
+  line stays failed by address, so a hit on it is still answered SLVERR and a partial
+  write to it gets SLVERR and changes no data. If the line is dirty when that residency is
+  evicted, by the repair step or by any other decision, it is written back with the data
+  of that fetch like any other dirty line.
 * A partial write is acknowledged only once the line it merges into is in the slice, so
   a far read error on that line can still be answered.
 
@@ -1194,7 +1204,8 @@ super-block with the failed tag when that tag is resident in the set, because dr
 line would shift every line above it. The trace record carries the tag and start of the
 super-block and lists it as the only evicted entry. When the tag is not resident, the step
 evicts nothing and carries start 0. The step writes back the dirty lines of the
-super-block except failed lines that no full write replaced, makes no predictor update,
+super-block except failed lines that neither a full write replaced nor a later miss
+fetched again, makes no predictor update,
 adds nothing to ``LINES_USED`` or ``LINES_UNUSED``, and frees its slots in ``HOLE_SLOTS``.
 Requests decided after the repair find the super-block absent.
 

@@ -34,6 +34,7 @@ typedef struct {
   uint32_t key;
   int rank;
   int repair;
+  uint64_t refetched;
 } entry_t;
 
 typedef struct {
@@ -687,14 +688,17 @@ static void evict_entry(int set_index, int way, int mode) {
   }
   model.count.hole_slots += (uint32_t)popcount64(present);
 
-  // Write back or drop dirty lines, never the failed data of a far read error
+  // Write back or drop dirty lines, never the failed data of a far read error. A failed line
+  // that this residency fetched again holds good data and is written back.
   for (line = 0; line < model.sb_lines; line++) {
     uint64_t addr;
     line_node_t *node;
+    int defined;
     if (entry->state[line] != LS_DIRTY) continue;
     addr = line_address(entry->tag, set_index, line);
     node = map_find(&model.dirty, addr);
-    if (mode != EVICT_INVALIDATE && !line_failed(addr)) {
+    defined = !line_failed(addr) || ((entry->refetched >> line) & 1);
+    if (mode != EVICT_INVALIDATE && defined) {
       writeback_t record;
       record.line_addr = (int64_t)addr;
       if (node)
@@ -729,13 +733,17 @@ static int take_armed(uint64_t line_addr) {
   return 0;
 }
 
-// Mark the lines of a far read decision whose read is armed to fail
+// Mark the lines of a far read decision whose read is armed to fail, and the failed lines
+// that it reads again with good data
 static void fetch_lines(entry_t *entry, int set_index, uint64_t lines) {
   int line;
   for (line = 0; line < model.sb_lines; line++) {
     uint64_t addr = line_address(entry->tag, set_index, line);
     if (!((lines >> line) & 1)) continue;
-    if (!take_armed(addr)) continue;
+    if (!take_armed(addr)) {
+      if (line_failed(addr)) entry->refetched |= 1ull << line;
+      continue;
+    }
     if (!entry->repair && model.repairs_pending < MAX_ARMED) {
       entry->repair = ++model.next_repair_id;
       model.repair_set[model.repairs_pending] = set_index;

@@ -941,7 +941,7 @@ static void case_failed_refetch(void) {
   int64_t back_addr;
   int resp;
   int tag;
-  begin_case("failed line kept across an early eviction");
+  begin_case("failed line kept across an early eviction and fetched again");
   setup(64, 8, 64, 0);
   set_default_fp(fp_lines(16));
 
@@ -966,9 +966,12 @@ static void case_failed_refetch(void) {
   expect(resp == 2, "partial write hit on the failed line answers %d", resp);
   drain_events();
 
-  // Repair evicts the new residency and drops the failed line
+  // Repair evicts the new residency and writes back line 0, fetched again with good data
   expect(plc_ref_repair(40, 9) == 1, "repair of tag 9 accepted");
-  expect(!plc_ref_writeback_pop(&back_addr, data), "failed line written back by the repair");
+  expect(plc_ref_writeback_pop(&back_addr, data) && back_addr == line_addr(9, 40, 0),
+         "repair writes back the fetched line 0");
+  expect_pattern(data, line_addr(9, 40, 0));
+  expect(!plc_ref_writeback_pop(&back_addr, data), "repair writes back more than line 0");
   drain_events();
   read_line(9, 40, 0, 5, data);
   expect_pattern(data, line_addr(9, 40, 0));
@@ -992,6 +995,57 @@ static void case_failed_refetch(void) {
   expect(plc_ref_writeback_pop(&back_addr, data) && back_addr == line_addr(20, 41, 2) &&
              memcmp(data, part, sizeof(part)) == 0,
          "repair writes back the full write of line 2");
+  expect(plc_ref_repairs_pending() == 0, "repairs pending %d", plc_ref_repairs_pending());
+  end_case();
+}
+
+static void case_refetched_eviction(void) {
+  svBitVecVal data[WORDS];
+  svBitVecVal part[WORDS];
+  const svBitVecVal strb[2] = {0x0000FFFFu, 0x0u};
+  int64_t back_addr;
+  int resp;
+  int tag;
+  int found;
+  begin_case("failed line fetched again and evicted before the repair");
+  setup(64, 8, 64, 0);
+  set_default_fp(fp_lines(16));
+
+  // Fail line 0 of tag 30 and evict it before the repair
+  plc_ref_fail_far_read(line_addr(30, 42, 0));
+  resp = plc_ref_read(address(30, 42, 0), 1, data);
+  expect(resp == 2, "miss whose own read fails answers %d", resp);
+  for (tag = 31; tag <= 38; tag++) read_line((uint64_t)tag, 42, 0, 2, NULL);
+  drain_events();
+  while (plc_ref_writeback_pop(&back_addr, data)) {
+  }
+
+  // Fetch line 0 again and make it dirty with a failing partial write
+  set_default_fp(fp_lines(16) & ~1ull);
+  read_line(30, 42, 3, 3, NULL);
+  read_line(30, 42, 0, 4, NULL);
+  fill_data(part, 0x62);
+  resp = plc_ref_write(address(30, 42, 0), 4, part, strb);
+  expect(resp == 2, "partial write hit on the failed line answers %d", resp);
+  drain_events();
+
+  // A miss evicts the new residency before the repair and writes line 0 back
+  set_default_fp(fp_lines(16));
+  found = 0;
+  for (tag = 39; tag <= 46 && !found; tag++) {
+    read_line((uint64_t)tag, 42, 0, 5, NULL);
+    drain_events();
+    while (plc_ref_writeback_pop(&back_addr, data)) {
+      if (back_addr != line_addr(30, 42, 0)) continue;
+      expect_pattern(data, line_addr(30, 42, 0));
+      found++;
+    }
+  }
+  expect(found == 1, "line 0 written back %d times by the eviction", found);
+
+  // Repair finds nothing resident and writes nothing back
+  expect(plc_ref_repair(42, 30) == 1, "repair of tag 30 accepted");
+  expect(!plc_ref_writeback_pop(&back_addr, data), "repair of an absent tag writes back");
   expect(plc_ref_repairs_pending() == 0, "repairs pending %d", plc_ref_repairs_pending());
   end_case();
 }
@@ -1295,6 +1349,7 @@ int main(void) {
   case_maintenance();
   case_far_read_error();
   case_failed_refetch();
+  case_refetched_eviction();
   case_strobes();
   case_trace_layout();
   case_random();
