@@ -95,10 +95,12 @@ that changes the architecture is reviewed the same way and adds rows here.
        that arrives later clears the line from every group that has not started its
        read-out. A later miss that fetches the failed line again gives it defined data,
        so evictions and the repair then write it back.
-     - ``err_far_read`` and ``r6_evict_failed`` pass. ``r6_evict_failed`` fails on the
-       design without the drop, with line 7 written back once. The ``miss_engine`` unit
-       test injects 3% far read errors and checks the records, repairs, failed-line
-       answers and the drops of random victim groups.
+     - ``err_far_read``, ``r6_evict_failed`` and ``r6_refetch_dirty`` pass.
+       ``r6_evict_failed`` fails on the design without the drop, with line 7 written back
+       once. ``r6_evict_full_write`` fails, listed, because an early eviction followed by
+       a full write to the failed line still writes the line back (see Known issues).
+       The ``miss_engine`` unit test injects 3% far read errors and checks the records,
+       repairs, failed-line answers and the drops of random victim groups.
    * - R7
      - With 0.9 dirty lines per cycle held for a 41-cycle near read and a 150-cycle far
        write, the write-back buffer needs about 172 entries. The planned 32 entries carry
@@ -327,8 +329,5 @@ The following cases stay open in the current design:
 * A full write to a failed line that is decided after an early eviction of its
   super-block, while the failed far read is still out, stops the drop for that eviction
   (R6). The eviction then writes back the old slot contents of the line ahead of the
-  full write's own write-back. No test forces the case.
-* ``r6_refetch`` fetches a failed super-block again before its repair, but writes
-  nothing to the failed line in the new residency. Whether such a line, once a partial
-  write made it dirty, is written back before the repair is not stated in the Slice
-  Interface. The RTL writes it back and the reference model drops it (R6).
+  full write's own write-back. ``r6_evict_full_write`` forces the case by holding the
+  failing far read and fails, listed.

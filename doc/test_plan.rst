@@ -13,7 +13,9 @@ Top-level testbench
 
 The testbench (``dv/tb``) drives the upstream AXI4 and APB4 ports with bus-functional
 models and answers the near and far ports with memory models that have their own
-latency, jitter, ready patterns and error injection. The default near latency is 40
+latency, jitter, ready patterns and error injection. A test can also hold the R of
+chosen lines in a memory model until it releases them, which fixes the order of a
+response against later decisions on every seed. The default near latency is 40
 cycles and the default far latency is 150 cycles. Every accepted entry is passed to the
 reference model over DPI in acceptance order. At the end of a test the slice is drained,
 and the testbench compares every response and its data, the decision trace, the far
@@ -26,9 +28,10 @@ that a decision makes then fails in both. The model answers SLVERR to every requ
 the failed line until a full write to it or the repair step, changes no data on a partial
 write to it, and applies the repair when the slice traces a step of kind 6. The repair
 evicts the super-block with no predictor update and nothing added to ``LINES_USED`` or
-``LINES_UNUSED``, and it writes back the dirty lines except a failed line that no full
-write has replaced. The trace record, the responses, the write-backs and the far memory
-contents are then compared as in any other run. A test fails if an armed error was never
+``LINES_UNUSED``. The repair and every earlier eviction write back the dirty lines except
+a failed line that no full write has replaced, and a failed line that a later miss fetched
+again is written back like any other dirty line. The trace record, the responses, the
+write-backs and the far memory contents are then compared as in any other run. A test fails if an armed error was never
 read or a failed super-block was never repaired.
 
 You run the regression with ``make test-top``. The list ``dv/tests/cases/regression.txt``
@@ -155,6 +158,14 @@ Performance tests
        batching lowers the figure by at least 10%. Data against the model.
      - Fails, listed. Batching lowers the figure only from 47.9 to 45.5 on seed 1, because
        the near queue offers at most 8 operations to choose from
+   * - ``batching_rows``
+     - Two full super-blocks in two sets, then 512 hits that alternate between the two
+       rows, with the near AR ready on about a quarter of the cycles so that the near queue
+       fills. The stream runs with ``NEAR_BATCH`` 8 and then 1, on two geometries.
+     - Row switches per 100 near reads at the port equal ``ROW_SW_RD``, every hit makes
+       one near read, the stream without batching switches on at least half of the reads,
+       and batching at least halves the figure. Data against the model.
+     - Passes. 12.9 against 100.0 switches per 100 near reads on seed 1
    * - ``holes``
      - The hole-slot workload of Porgy-LLC Slice Interface on 64 sets
      - ``HOLE_SLOTS`` equals the model at every sample, and the mean is below 10%
@@ -179,9 +190,10 @@ Each test replays one case of Design Review in several sets or with both kinds o
      - Passes
    * - ``r2_merge_flush``
      - A flush of dirty ``V`` behind the fill of ``S``, then a block miss of ``S`` into
-       the slots of ``V``
+       the slots of ``V``. The far reads of ``S`` are held until the block miss is
+       accepted, so the fill is still running at the flush step on every seed.
      - R2
-     - Passes
+     - Passes on two geometries
    * - ``r3_own_victim``
      - A block miss of ``S`` that evicts ``N`` while ``N`` fills and holds a write
      - R3
@@ -316,6 +328,24 @@ interrupt.
        (review row R6). A new miss fetches the super-block again without line 0, a miss on
        line 0 is served normally and a hit on it before the repair gets SLVERR. After the
        repair, line 0 reads the old far data. Run in two geometries.
+     - Passes
+   * - ``r6_evict_full_write``
+     - The far read of line 7 of a 16-line fill is held and armed to fail, a partial write
+       makes line 7 dirty, and eight more tags evict the super-block before the read
+       returns (review row R6). A full write to line 7 then misses and is decided before
+       the read is released with its error. The early eviction must not write line 7
+       back, and line 7 must reach far memory once, with the full write's data, through
+       the repair of the new residency. Far writes of line 7 and far memory are checked
+       against the model. Runs on the default geometry with two seeds and on 64 sets.
+     - Fails, listed. Line 7 is written back twice on every run, first by the early
+       eviction with data other than the full write.
+   * - ``r6_refetch_dirty``
+     - A far read error on line 0 of a 16-line fill, given early while the rest of the
+       fill is held, then eight more tags that evict the super-block before its repair
+       (review row R6). A new miss fetches the super-block without line 0, a miss fetches
+       line 0 with good data, a partial write to it gets SLVERR and a hit on it gets
+       SLVERR. The repair evicts the new residency and must write line 0 back once with
+       the fetched data. Runs on the default geometry with two seeds and on 64 sets.
      - Passes
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and

@@ -117,6 +117,14 @@ package tb_test_pkg;
         tb_r6_refetch_test t = new(name, env);
         test = t;
       end
+      "r6_evict_full_write": begin
+        tb_r6_evict_full_write_test t = new(name, env);
+        test = t;
+      end
+      "r6_refetch_dirty": begin
+        tb_r6_refetch_dirty_test t = new(name, env);
+        test = t;
+      end
       "err_reset": begin
         tb_err_reset_test t = new(name, env);
         test = t;
@@ -187,6 +195,10 @@ package tb_test_pkg;
       end
       "batching": begin
         tb_batching_test t = new(name, env);
+        test = t;
+      end
+      "batching_rows": begin
+        tb_batching_rows_test t = new(name, env);
         test = t;
       end
       "d1_update_slot": begin

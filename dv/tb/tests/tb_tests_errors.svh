@@ -977,6 +977,255 @@ class tb_r6_refetch_test extends tb_error_test;
 
 endclass
 
+// Far read errors held in the far model, so each decision lands before the error
+class tb_r6_held_test extends tb_error_test;
+
+  int first_trace;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+    env.sb.keep_traces = 1'b1;
+  endfunction
+
+  function int far_writes(int tag, int set, int line);
+    return env.far_mem.writes_to(esb.line_key(env.addr_of(tag, set, line)));
+  endfunction
+
+  // Wait for a traced decision of the given kind on (tag, set) at or after an order
+  task wait_decision(trace_kind_e kind, int tag, int set, int order, int limit, output bit found);
+    trace_t record;
+    longint start;
+    start = env.cycle;
+    found = 1'b0;
+    while (!found && env.cycle - start < longint'(limit)) begin
+      for (int i = first_trace; i < env.sb.trace_log.size(); i++) begin
+        record = trace_t'(env.sb.trace_log[i]);
+        if (record.kind == kind && int'(record.set) == set && int'(record.tag) == tag &&
+            int'(record.order) >= order)
+          found = 1'b1;
+      end
+      if (!found) @(posedge env.slice_vif.clk);
+    end
+  endtask
+
+  // Wait for a decision that evicts tag from set
+  task wait_eviction(int tag, int set, int limit, output bit found);
+    trace_t record;
+    longint start;
+    start = env.cycle;
+    found = 1'b0;
+    while (!found && env.cycle - start < longint'(limit)) begin
+      for (int i = first_trace; i < env.sb.trace_log.size(); i++) begin
+        record = trace_t'(env.sb.trace_log[i]);
+        if (int'(record.set) != set || record.kind == TRACE_REPAIR) continue;
+        for (int w = 0; w < TAGS; w++)
+        if (record.evict_mask[w] && int'(record.evict_tag[w]) == tag) found = 1'b1;
+      end
+      if (!found) @(posedge env.slice_vif.clk);
+    end
+  endtask
+
+  task wait_far_read_issued(bit [47:0] addr, int limit);
+    longint start;
+    start = env.cycle;
+    while (!env.far_mem.read_held(
+        addr
+    ) && env.cycle - start < longint'(limit))
+      @(posedge env.slice_vif.clk);
+    check(env.far_mem.read_held(addr), $sformatf("far read of %h not issued and held", addr));
+  endtask
+
+  task wait_far_read_errors(int count, int limit);
+    longint start;
+    start = env.cycle;
+    while (env.far_mem.read_errors < longint'(count) && env.cycle - start < longint'(limit))
+      @(posedge env.slice_vif.clk);
+  endtask
+
+endclass
+
+class tb_r6_evict_full_write_test extends tb_r6_held_test;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // The failing far read of line 7 is held while an early eviction of the super-block and
+  // then a full write to line 7 are decided. The eviction must drop line 7, and line 7 must
+  // reach far memory once, with the full write's data, through the repair of the new
+  // residency.
+  task body();
+    int set;
+    int tag;
+    int order;
+    int full_order;
+    int read_back;
+    bit found;
+    bit [47:0] failed_addr;
+    bit [511:0] full_data;
+
+    if (!needs_default_lines()) return;
+    set = 28;
+    tag = 9;
+    failed_addr = env.addr_of(tag, set, 7);
+    first_trace = env.sb.trace_log.size();
+    set_irq_enable(32'h2);
+    env.set_default_fp(lines(0, 15));
+
+    // Miss with line 7 held and armed to fail, then dirty line 7 and line 12
+    phase("fill with a held far read error on line 7");
+    env.far_mem.hold_read(failed_addr);
+    esb.fail_far_read(failed_addr);
+    read_at(tag, set, 0, 1, order);
+    write_at(tag, set, 7, 2, rng.line(), 64'h00FF_00FF_00FF_00FF, order);
+    write_at(tag, set, 12, 3, rng.line(), '1, order);
+    wait_far_read_issued(failed_addr, 2000);
+
+    // Evict the super-block with the other tags of the set
+    phase("evict the super-block while line 7 is held");
+    for (int t = 1; t <= TAGS; t++) read_at(tag + t, set, 0, 4, order);
+    wait_eviction(tag, set, 5000, found);
+    check(found, "no decision evicted the failed super-block");
+
+    // Full write to line 7, which misses and allocates a new residency
+    phase("full write to line 7 after the eviction");
+    full_data = rng.line();
+    write_at(tag, set, 7, 5, full_data, '1, full_order);
+    wait_decision(TRACE_SB_MISS, tag, set, full_order, 3000, found);
+    check(found, "full write to line 7 not decided while the failed read was held");
+    check(env.far_mem.read_held(failed_addr), "failed far read of line 7 no longer held");
+    check(env.far_mem.read_errors == 0, "far read error given before the full write");
+    check(esb.repairs == 0, "repair step traced before the far read error");
+    check(far_writes(tag, set, 7) == 0, $sformatf(
+          "line 7 written to far memory %0d times before the error", far_writes(tag, set, 7)));
+
+    // Let the error through and drain
+    phase("release the far read error of line 7");
+    env.far_mem.release_read(failed_addr);
+    wait_far_read_errors(1, 2000);
+    check(env.far_mem.read_errors == 1, "far read error of line 7 not given after the release");
+    env.drain();
+
+    // One far write of line 7, carrying the full write
+    phase("far traffic of line 7");
+    check(esb.repairs == 1, $sformatf("%0d repair steps traced, expected 1", esb.repairs));
+    check(esb.repairs_empty == 0, "repair step found no resident, expected the new residency");
+    $display("[%0d] %s: far writes to line 7: %0d, line 12: %0d", env.cycle, name, far_writes(
+             tag, set, 7), far_writes(tag, set, 12));
+    check(far_writes(tag, set, 7) == 1, $sformatf(
+          "line 7 written to far memory %0d times, expected once", far_writes(tag, set, 7)));
+    foreach (env.sb.unmatched_writes[i])
+      if (longint'(env.sb.unmatched_writes[i].addr) >> 6 == esb.line_key(failed_addr))
+        check(1'b0, $sformatf(
+              "far write of line 7 with data %s the full write, not expected by the model",
+              env.sb.unmatched_writes[i].data == full_data ? "equal to" : "other than"
+              ));
+    check(env.far_mem.line_data(esb.line_key(failed_addr)) == full_data,
+          "far memory does not hold the full write of line 7");
+    check(far_writes(tag, set, 12) == 1, $sformatf(
+          "line 12 written to far memory %0d times, expected once", far_writes(tag, set, 12)));
+    expect_error_counts();
+
+    // Read line 7 back from far memory
+    phase("read back after the repair");
+    read_at(tag, set, 7, 6, read_back);
+    read_at(tag, set, 12, 6, order);
+    env.wait_idle();
+    env.sb.feed_all();
+    check(env.sb.entries[read_back].expected_data == full_data,
+          "model does not read the full write of line 7 back");
+    check(esb.slverr_writes == 1, $sformatf(
+          "%0d writes answered SLVERR, expected 1", esb.slverr_writes));
+    close_errors();
+  endtask
+
+endclass
+
+class tb_r6_refetch_dirty_test extends tb_r6_held_test;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Line 0 fails early while the rest of the fill is held. The super-block is evicted and
+  // fetched again, a miss fetches line 0 with good data, and a partial write then makes it
+  // dirty without changing it. The repair evicts the new residency and must write line 0
+  // back once, with the data of its fetch.
+  task body();
+    int set;
+    int tag;
+    int order;
+    int partial;
+    bit found;
+    bit [47:0] failed_addr;
+    bit [511:0] fetched;
+
+    if (!needs_default_lines()) return;
+    set = 44;
+    tag = 13;
+    failed_addr = env.addr_of(tag, set, 0);
+    first_trace = env.sb.trace_log.size();
+    set_irq_enable(32'h2);
+    env.set_default_fp(lines(0, 15));
+
+    // Hold lines 1 to 15, let the failing read of line 0 through
+    phase("fill with a far read error on line 0, the rest held");
+    for (int l = 1; l < 16; l++) env.far_mem.hold_read(env.addr_of(tag, set, l));
+    esb.fail_far_read(failed_addr);
+    read_at(tag, set, 0, 1, order);
+    wait_far_read_errors(1, 2000);
+    check(env.far_mem.read_errors == 1, "far read error of line 0 not given early");
+    check(env.far_mem.held_reads() != 0, "no fill read held behind the failed line");
+    write_at(tag, set, 5, 2, rng.line(), rng.strobes(), order);
+
+    // Evict the super-block with the other tags of the set
+    phase("evict the super-block before its repair");
+    for (int t = 1; t <= TAGS; t++) read_at(tag + t, set, 0, 3, order);
+    wait_eviction(tag, set, 5000, found);
+    check(found, "no decision evicted the failed super-block");
+
+    // New residency without line 0, a miss that fetches it, then a partial write to it
+    phase("new residency, line 0 fetched again and written");
+    env.set_default_fp(lines(1, 15));
+    read_at(tag, set, 3, 4, order);
+    read_at(tag, set, 0, 5, order);
+    write_at(tag, set, 0, 6, rng.line(), 64'hFFFF_0000_FFFF_0000, partial);
+    read_at(tag, set, 0, 7, order);
+    check(esb.repairs == 0, "repair step traced before the new residency was written");
+
+    // Release the held fills so the repair can enter
+    phase("release the held fill and repair");
+    env.far_mem.release_all();
+    env.drain();
+
+    // Partial write failed, and the repair wrote the fetched line 0 back once
+    phase("far traffic of line 0");
+    check(env.sb.entries[partial].expected_resp == int'(RESP_SLVERR),
+          "model answers the partial write to the failed line OKAY");
+    check(esb.repairs == 1, $sformatf("%0d repair steps traced, expected 1", esb.repairs));
+    check(esb.repairs_empty == 0, "repair step found no resident, expected the new residency");
+    plc_ref_far_pattern(esb.line_key(failed_addr), fetched);
+    $display("[%0d] %s: far writes to line 0: %0d", env.cycle, name, far_writes(tag, set, 0));
+    check(far_writes(tag, set, 0) == 1, $sformatf(
+          "line 0 written to far memory %0d times, expected once", far_writes(tag, set, 0)));
+    check(env.far_mem.line_data(esb.line_key(failed_addr)) == fetched,
+          "far memory does not hold the fetched data of line 0");
+    expect_error_counts();
+
+    // Read the super-block after the repair
+    phase("read back after the repair");
+    read_at(tag, set, 0, 8, order);
+    read_at(tag, set, 5, 8, order);
+    env.wait_idle();
+    check(esb.slverr_writes == 1, $sformatf(
+          "%0d writes answered SLVERR, expected 1", esb.slverr_writes));
+    check(esb.slverr_reads == 2, $sformatf("%0d reads answered SLVERR, expected 2", esb.slverr_reads
+          ));
+    close_errors();
+  endtask
+
+endclass
+
 class tb_err_reset_test extends tb_error_test;
 
   tb_traffic traffic;

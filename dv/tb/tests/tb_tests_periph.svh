@@ -1024,3 +1024,99 @@ class tb_batching_test extends tb_periph_test;
   endtask
 
 endclass
+
+// Row switches of hits that alternate between two near rows
+class tb_batching_rows_test extends tb_batching_test;
+
+  int rounds = 4;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Hits that alternate between two sets, with few near AR slots so that the queue fills
+  task alternate(string label, int limit, int first_set, output real figure);
+    bit [31:0] value;
+    bit [31:0] counter_start;
+    bit [31:0] counter_end;
+    longint start_switches;
+    longint start_operations;
+    longint counted;
+    longint reads;
+    int id;
+
+    env.reg_write(12'h018, 32'(limit));
+    env.reg_read(12'h018, value);
+    check(value == 32'(limit), $sformatf("NEAR_BATCH reads %h after writing %0d", value, limit));
+    env.reg_read(12'h148, counter_start);
+    start_switches   = switches[0];
+    start_operations = operations[0];
+
+    // Queue the whole stream at once so that the upstream port never waits on the test
+    phase($sformatf(
+          "%s: %0d hits alternating between sets %0d and %0d",
+          label,
+          2 * rounds * SB_LINES,
+          first_set,
+          first_set + 1
+          ));
+    env.near_mem.ar_ready_percent = 25;
+    id = 0;
+    for (int r = 0; r < rounds; r++) begin
+      for (int l = 0; l < SB_LINES; l++) begin
+        for (int s = 0; s < 2; s++) begin
+          void'(env.read(env.addr_of(1, first_set + s, l), id, 16'h0021));
+          id = (id + 1) % 16;
+        end
+      end
+    end
+    env.drain();
+    env.near_mem.ar_ready_percent = 100;
+    env.reg_read(12'h148, counter_end);
+
+    // Every hit is one near read, so the count also shows that no request missed
+    counted = switches[0] - start_switches;
+    reads   = operations[0] - start_operations;
+    figure  = 100.0 * real'(counted) / real'(reads);
+    $display("[%0d] %s: %0d near reads with %0d row switches, %0.1f switches per 100 near reads",
+             env.cycle, label, reads, counted, figure);
+    check(reads == longint'(2 * rounds * SB_LINES), $sformatf(
+          "%s: %0d near reads for %0d hits", label, reads, 2 * rounds * SB_LINES));
+    check(
+        counter_end - counter_start == 32'(counted), $sformatf(
+        "%s: ROW_SW_RD advanced by %0d, port shows %0d", label, counter_end - counter_start, counted
+        ));
+  endtask
+
+  // Both super-blocks are resident with every line before either stream starts
+  task body();
+    real batched;
+    real unbatched;
+    int  first_set;
+
+    if (!needs_default_lines()) return;
+    first_set = 6;
+    fork
+      watch_near();
+    join_none
+    warm_up();
+
+    phase("fill one full super-block in each of two sets");
+    env.set_default_fp(all_lines());
+    for (int s = 0; s < 2; s++) send_read(1, first_set + s, 0, 1);
+    env.drain();
+
+    alternate("NEAR_BATCH 8", 8, first_set, batched);
+    alternate("NEAR_BATCH 1", 1, first_set, unbatched);
+
+    phase($sformatf(
+          "row switches per 100 near reads: %0.1f batched, %0.1f unbatched", batched, unbatched));
+    check(unbatched >= 50.0, $sformatf(
+          "stream does not alternate rows without batching (%0.1f switches per 100)", unbatched));
+    check(batched <= 0.5 * unbatched, $sformatf(
+          "batching lowers row switches by less than half (%0.1f against %0.1f)", batched, unbatched
+          ));
+    env.reg_write(12'h018, 32'h8);
+  endtask
+
+endclass

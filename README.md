@@ -126,6 +126,7 @@ and a far latency of 150 cycles.
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.5 with `NEAR_BATCH` 8, 47.9 with 1 | `make test` (`batching`) |
+| Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,498,553 states (pipeline with the decision entry, one set, the default). The two-set pipeline run (`SIDE_SBS=1`) found no error in 80,870,000 states but was stopped before it finished, so it is not a pass | `make model` |
@@ -173,7 +174,11 @@ and a far latency of 150 cycles.
   eight operations to choose from. The test asks for 10%.
 - A full write to a failed line that is decided after an early eviction of its
   super-block, while the failed far read is still out, lets that eviction write back the
-  old slot contents of the line (Design Review, row R6). No test forces the case.
+  old slot contents of the line (Design Review, row R6). `r6_evict_full_write` (listed)
+  holds the failing far read in the far memory model to force the case, and it fails on
+  every run of the regression: line 7 reaches far memory twice, first from the early
+  eviction with data other than the full write, and `WRITEBACKS` reads one more than the
+  model.
 - `flush_traffic` checks only that some requests are accepted during a maintenance walk,
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
@@ -189,13 +194,6 @@ and a far latency of 150 cycles.
   both read indexes ahead of the select would take the look-up enable off the compare,
   but that change was not made or synthesized. The read order of `plc_resp_sched`, which
   failed by -166.5 ps in the previous build, now has +84.7 ps.
-- The specification does not say whether a failed line that a later miss fetched again,
-  and that a partial write then made dirty in the new residency, is written back before
-  the repair step. The RTL writes it back, because the fetch gave it defined data, and
-  the reference model drops it like any other failed line. No test reaches the case
-  (`r6_refetch` writes nothing to the failed line in the new residency).
-- `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
-  its far responses are not held, so the case is reached by timing rather than forced.
 - Two properties are still proved only on the cut layouts of the whole-selector tasks:
   non-overlap of a placement by expansion under LRU_EXPAND and the MAX_MIN protection
   bound. Their stage contracts did not close within the time limit and are checked without
