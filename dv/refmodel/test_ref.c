@@ -1047,6 +1047,26 @@ static void case_refetched_eviction(void) {
   expect(plc_ref_repair(42, 30) == 1, "repair of tag 30 accepted");
   expect(!plc_ref_writeback_pop(&back_addr, data), "repair of an absent tag writes back");
   expect(plc_ref_repairs_pending() == 0, "repairs pending %d", plc_ref_repairs_pending());
+
+  // A partial write that misses fetches the failed line again and merges
+  plc_ref_fail_far_read(line_addr(50, 43, 0));
+  resp = plc_ref_read(address(50, 43, 0), 6, data);
+  expect(resp == 2, "miss whose own read fails answers %d", resp);
+  for (tag = 51; tag <= 58; tag++) read_line((uint64_t)tag, 43, 0, 7, NULL);
+  drain_events();
+  while (plc_ref_writeback_pop(&back_addr, data)) {
+  }
+  resp = plc_ref_write(address(50, 43, 0), 8, part, strb);
+  expect(resp == 0, "partial write miss on the failed line answers %d", resp);
+  drain_events();
+
+  // Repair evicts the new residency and writes back the merged line
+  expect(plc_ref_repair(43, 50) == 1, "repair of tag 50 accepted");
+  expect(plc_ref_writeback_pop(&back_addr, data) && back_addr == line_addr(50, 43, 0),
+         "repair writes back the merged line 0");
+  expect(memcmp(data, part, 8) == 0, "repair writes back line 0 without the partial write");
+  read_line(50, 43, 0, 9, data);
+  expect(memcmp(data, part, 8) == 0, "line 0 reads without the partial write after the repair");
   end_case();
 }
 
