@@ -653,53 +653,179 @@ lookup hit on an MSHR that retires is ``pipe_retire_after_lookup``.
 Cover points
 ============
 
-A coverage run must reach every point below in the regression. The coverage target that
-measures them is not built yet.
+Every cover point is a SystemVerilog ``cover property`` named ``cp_<area>_<point>``. The
+points are kept in bind files under ``dv/cover``, one file for each module they are bound
+into, and each file reads the signals of that unit. Points that combine several units are
+bound into ``plc_slice``. ``dv/cover/cover.f`` lists the files and ``dv/tb/tb.f`` includes
+it, so every top-level build contains them. They are counted only when the testbench is
+built with ``--coverage-user``. A point counts the clock edges at which its event holds
+outside reset, except the two reset points, which count resets.
+
+A coverage run must reach every point below in the regression. ``make coverage`` reads
+every point named ``cp_*`` from the merged coverage data, prints its count and fails on a
+count of 0.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 40 60
 
-   * - Area
-     - Cover points
-   * - Decisions
-     - Read and write hits, each of the three block-miss cases, a super-block miss into
-       an empty set, into a hole with a free tag and by eviction under each policy
-   * - Placement
-     - A resident that wraps past slot 255, a relocation into a wrapping gap, a candidate
-       run that holds every resident, and a tie under MAX_AVG and under MAX_MIN
-   * - Predictor
-     - Table hit and miss, replacement of the rank-3 way, an early update at each
-       threshold, and an early update and an eviction of one super-block back to back
-   * - Holding
-     - A request held on a pending line, a younger request held behind an older held
-       one, a request held on the younger of two MSHRs that move its line, and a stage 4
-       request sent as a hit because its MSHR retired after the lookup
-   * - Hand-offs
-     - A decision waiting for a receiver that is not ready, an MSHR without far reads
-       waiting for an older victim group before ``op_ready``, and a far read waiting for
-       an older victim group
-   * - Near port
-     - An operation issued past an older operation of another slot, one kept behind an
-       older operation of its own slot, and a read waiting for the B of a write to its
-       line (``RAW_WAITS``)
-   * - Tag banks
-     - A tag write buffered behind a read of its bank, and a read refused while the
-       buffer drains
-   * - Full resources
-     - Every MSHR busy, every victim group busy, and a full hold queue, write-data
-       buffer, response buffer, far read buffer, write-back buffer, move buffer and
-       near scheduler queue, and 64 near reads and 64 near writes outstanding
-   * - Maintenance
-     - Flush and invalidate steps that evict nothing, one resident and several
-       residents, a flush that waits for victims of an earlier miss, steps under
-       traffic, and a tag-debug read
-   * - Requests
-     - An illegal read with AxLEN above 0, an illegal write with several W beats, an
-       exclusive access, and each configuration marker under traffic
-   * - Backpressure and reset
-     - RREADY and BREADY held low with misses outstanding, a reset during traffic and a
-       reset during the array walk
-   * - Errors
-     - An error of each kind, a second error while the first is captured, an error
-       with the interrupt enabled, and a far read error with its repair
+   * - Cover point
+     - Event
+   * - ``cp_decision_read_hit``
+     - A read hit leaves stage 3
+   * - ``cp_decision_write_hit``
+     - A write hit leaves stage 3
+   * - ``cp_decision_block_miss_grow``
+     - A block miss is decided as a grow into the hole after its super-block
+   * - ``cp_decision_block_miss_relocate``
+     - A block miss is decided as a relocation of the neighbor
+   * - ``cp_decision_block_miss_evict``
+     - A block miss is decided as an eviction of the neighbor
+   * - ``cp_decision_miss_empty_set``
+     - A super-block miss is placed in a set with no resident
+   * - ``cp_decision_miss_free_tag_hole``
+     - A super-block miss is placed in a gap, with a tag free and at least one
+       resident, and evicts nothing
+   * - ``cp_decision_miss_evict_lru_expand``
+     - A super-block miss evicts residents under LRU_EXPAND
+   * - ``cp_decision_miss_evict_max_avg``
+     - A super-block miss evicts residents under MAX_AVG
+   * - ``cp_decision_miss_evict_max_min``
+     - A super-block miss evicts residents under MAX_MIN
+   * - ``cp_placement_resident_wraps``
+     - The victim selector is asked to place a miss in a set where a resident runs past
+       slot 255
+   * - ``cp_placement_relocation_wraps``
+     - A relocated neighbor is given a new start from which it runs past slot 255
+   * - ``cp_placement_run_every_resident``
+     - Under MAX_AVG or MAX_MIN, with no gap taken, a candidate run holds every
+       resident of the set
+   * - ``cp_placement_max_avg_tie``
+     - Two candidate runs have the same mean rank under MAX_AVG
+   * - ``cp_placement_max_min_tie``
+     - Two candidate runs have the same smallest rank under MAX_MIN
+   * - ``cp_predictor_table_hit``
+     - A predictor lookup hits
+   * - ``cp_predictor_table_miss``
+     - A predictor lookup misses
+   * - ``cp_predictor_rank3_replaced``
+     - An update of a new key is merged into a row whose four ways are valid, so the
+       rank-3 way is replaced
+   * - ``cp_predictor_early_update_first_threshold``
+     - A hit or an attached request raises the level of its super-block to 1
+   * - ``cp_predictor_early_update_second_threshold``
+     - A hit or an attached request raises the level of its super-block to 2
+   * - ``cp_predictor_early_update_third_threshold``
+     - A hit or an attached request raises the level of its super-block to 3
+   * - ``cp_predictor_early_update_then_eviction``
+     - The decision accepted right after an early update evicts the super-block of that
+       update
+   * - ``cp_holding_pending_line``
+     - A stage 4 request is inserted into the hold queue because its line is pending
+   * - ``cp_holding_behind_held``
+     - A request is inserted into the hold queue while an older request to its line
+       waits there
+   * - ``cp_holding_younger_mshr``
+     - A stage 3 lookup finds two or more live MSHRs that move its line
+   * - ``cp_holding_stage4_retired_hit``
+     - A stage 4 request found pending at the lookup goes to the near scheduler as a
+       hit, because its MSHR has retired
+   * - ``cp_handoff_decision_waits_receiver``
+     - A one-step decision is done but waits for the MSHR pool, the write-back engine
+       or the hold queue
+   * - ``cp_handoff_mshr_waits_group``
+     - A busy MSHR that fetches no line has not raised ``op_ready`` and waits in the
+       set chain behind a victim group
+   * - ``cp_handoff_far_read_waits_group``
+     - A far read waits for the read-out of an older victim group that holds its line
+   * - ``cp_near_pass_other_slot``
+     - A queued near operation is issued while an older one of another slot stays in
+       the queue
+   * - ``cp_near_kept_own_slot``
+     - A queued near operation waits behind an older operation of its own slot
+   * - ``cp_near_read_after_write``
+     - A near read is delayed behind a near write of its slot (``RAW_WAITS``)
+   * - ``cp_tag_bank_write_buffered``
+     - A tag write meets a read of its bank and goes to the write buffer
+   * - ``cp_tag_bank_read_refused``
+     - Stage 1 refuses a request because the write buffer of its bank could fill
+   * - ``cp_full_mshrs``
+     - All 16 MSHRs are busy
+   * - ``cp_full_victim_groups``
+     - All 16 victim groups are live
+   * - ``cp_full_hold_queue``
+     - All 32 hold queue entries are valid
+   * - ``cp_full_write_data_buffer``
+     - All 32 write-data buffer entries are in use
+   * - ``cp_full_response_buffer``
+     - All 256 response buffer entries are in use
+   * - ``cp_full_far_read_buffer``
+     - All 160 far read buffer entries are in use
+   * - ``cp_full_write_back_buffer``
+     - All 192 write-back buffer entries are in use
+   * - ``cp_full_move_buffer``
+     - All 16 move buffer entries are in use
+   * - ``cp_full_near_queue``
+     - All 8 near scheduler queue entries are valid
+   * - ``cp_full_near_reads``
+     - 64 near reads are outstanding
+   * - ``cp_full_near_writes``
+     - 64 near writes are outstanding
+   * - ``cp_maintenance_flush_none``
+     - A flush step evicts nothing
+   * - ``cp_maintenance_flush_one``
+     - A flush step evicts one resident
+   * - ``cp_maintenance_flush_several``
+     - A flush step evicts two or more residents
+   * - ``cp_maintenance_invalidate_none``
+     - An invalidate step evicts nothing
+   * - ``cp_maintenance_invalidate_one``
+     - An invalidate step evicts one resident
+   * - ``cp_maintenance_invalidate_several``
+     - An invalidate step evicts two or more residents
+   * - ``cp_maintenance_flush_waits_victims``
+     - A flush has decided its last step and stays busy for a victim group of a
+       decision other than a maintenance step
+   * - ``cp_maintenance_step_under_traffic``
+     - A maintenance step leaves stage 3 with an upstream access in stage 2 or a hit in
+       stage 4
+   * - ``cp_maintenance_debug_read``
+     - A tag-debug read passes stage 3
+   * - ``cp_request_illegal_read_length``
+     - A read with ARLEN above 0 is accepted
+   * - ``cp_request_illegal_write_beats``
+     - A W beat after the first of an illegal write is dropped
+   * - ``cp_request_exclusive``
+     - A read or write with AxLOCK set is accepted
+   * - ``cp_request_policy_marker_traffic``
+     - A ``POLICY`` marker passes stage 3 with an upstream access in stage 2 or a hit
+       in stage 4
+   * - ``cp_request_threshold_marker_traffic``
+     - The same for a ``THRESH`` marker
+   * - ``cp_request_footprint_low_marker_traffic``
+     - The same for a ``DEFAULT_FP_LO`` marker
+   * - ``cp_request_footprint_high_marker_traffic``
+     - The same for a ``DEFAULT_FP_HI`` marker
+   * - ``cp_backpressure_rready_low``
+     - RVALID is high and RREADY low while an MSHR is busy
+   * - ``cp_backpressure_bready_low``
+     - BVALID is high and BREADY low while an MSHR is busy
+   * - ``cp_reset_during_traffic``
+     - ``rst_ni`` falls while an MSHR is busy or a read awaits its R
+   * - ``cp_reset_during_walk``
+     - ``rst_ni`` falls while the tag and history array walk after an earlier reset is
+       running
+   * - ``cp_error_near_read``
+     - A near read error is reported to the CSR block
+   * - ``cp_error_near_write``
+     - A near write error is reported to the CSR block
+   * - ``cp_error_far_read``
+     - A far read error is reported to the CSR block
+   * - ``cp_error_far_write``
+     - A far write error is reported to the CSR block
+   * - ``cp_error_second_while_captured``
+     - An error is reported while an earlier one is still captured
+   * - ``cp_error_interrupt_enabled``
+     - An error is reported with the error interrupt enabled
+   * - ``cp_error_far_read_repair``
+     - The repair step of a failed far read is decided
