@@ -414,7 +414,10 @@ class tb_reset_test extends tb_random_test;
 
     // Reset again while the array walk is running
     phase("reset during the array walk");
+    env.apply_reset(3);
+    env.wait_reset_done();
     env.wait_cycles(20);
+    check(!env.up_vif.arready, "array walk already over at the second reset");
     env.apply_reset(3);
     env.wait_reset_done();
     reset_during(int'(rng.range(500, 1500)), 7);
