@@ -829,3 +829,29 @@ count of 0.
      - An error is reported with the error interrupt enabled
    * - ``cp_error_far_read_repair``
      - The repair step of a failed far read is decided
+
+``cp_placement_run_every_resident`` cannot be reached in the shipped builds. A run from
+resident ``i`` that holds every other resident spans 256 minus the size of prev(``i``),
+which is at least 192 slots because a resident holds at most 64 lines. That span already
+covers any miss, so the run closes before it takes prev(``i``). With a single resident, a
+tag is free and the gap of at least 192 slots fits, so no run is scored. The point stays
+in the list and is reported with a count of 0.
+
+The test below reaches the points that the other tests leave at 0. Every request in it is
+checked against the reference model like in any other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``cover_limits``
+     - With RREADY low, 272 read hits are sent, and exactly 256 must be accepted with
+       none answered until RREADY returns. Read hits behind a near read latency of 400
+       cycles must reach 64 near reads outstanding, and read misses behind a near write
+       latency of 400 cycles must reach 64 near writes. Four dirty 64-line super-blocks
+       are then evicted from full rows while far B is delayed by 3,000 cycles, which
+       fills the write-back buffer, and every dirty line must be written back.
+     - Passes

@@ -16,11 +16,16 @@ package tb_test_pkg;
   `include "tb_tests_decide.svh"
   `include "tb_tests_overlap.svh"
   `include "tb_tests_stage4.svh"
+  `include "tb_tests_cover.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
     tb_test test;
     case (name)
+      "cover_limits": begin
+        tb_cover_limits_test t = new(name, env);
+        test = t;
+      end
       "smoke": begin
         tb_smoke_test t = new(name, env);
         test = t;
