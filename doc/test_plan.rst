@@ -663,7 +663,8 @@ outside reset, except the two reset points, which count resets.
 
 A coverage run must reach every point below in the regression. ``make coverage`` reads
 every point named ``cp_*`` from the merged coverage data, prints its count and fails on a
-count of 0.
+count of 0. Note that a failing run ends at ``$fatal`` and writes no coverage data, so the
+runs listed as known failures add nothing to the counts.
 
 .. list-table::
    :header-rows: 1
