@@ -76,6 +76,8 @@ module plc_predictor
   pred_update_t merge_head_q;
   logic [PRED_IDX_W-1:0] merge_index;
   logic [PRED_PTAG_W-1:0] merge_ptag;
+  logic lookup_forward;
+  logic head_forward;
   logic forward_d;
   logic forward_q;
   pred_row_t written_row_q;
@@ -87,8 +89,11 @@ module plc_predictor
   assign merge_ptag = pred_ptag(merge_head_q.key);
 
   // A read of the row being written returns the old row, so take the written one instead.
-  // The compare is made in the read cycle to keep it off the merge path.
-  assign forward_d = merge_q && read_en && merge_index == read_index;
+  // The compare is made in the read cycle to keep it off the merge path. Both read indexes
+  // are compared ahead of the lookup select, so the late lookup enable only picks a result.
+  assign lookup_forward = merge_index == pred_index(lookup_key_i);
+  assign head_forward = !init_q && count_q != '0 && merge_index == pred_index(head.key);
+  assign forward_d = merge_q && (lookup_take ? lookup_forward : head_forward);
   assign read_row = forward_q ? written_row_q : ram_rdata;
 
   // Merge the update into its row
@@ -302,6 +307,7 @@ module plc_predictor
   `PLC_ASSERT(a_update_rate, !init_q && !lookup_take && count_q != '0 |-> pop)
   `PLC_ASSERT(a_older_kept, lookup_take |-> !pop)
   `PLC_ASSERT(a_one_merge, !(check_q && merge_q))
+  `PLC_ASSERT(a_forward_index, forward_d == (merge_q && read_en && merge_index == read_index))
   `PLC_ASSERT(a_one_newest, check_q |-> $onehot0(newest))
   `PLC_ASSERT(a_result_latency, lookup_take |-> ##2 result_valid_o)
   `PLC_ASSERT(a_lookup_stable, lookup_valid_i && !lookup_ready_o |=> $stable(lookup_key_i))
