@@ -60,16 +60,31 @@ def worst_slack(lines):
     fail("sta_summary.txt has no worst setup slack")
 
 
-def unit_registers(lines):
-    counts = {}
+UNIT = re.compile(r"^(\S+) cells (\d+) flops (\d+) macros (\d+) slack (-?[\d.]+|none)$")
+
+
+# Read the unit table, which must have a row for the top and for every kept instance
+def unit_table(lines, hierarchy):
+    units = {}
     for number, line in enumerate(lines, 1):
-        match = re.match(r"^(\S+) (\d+)$", line)
+        match = UNIT.match(line)
         if not match:
             fail(f"sta_units.txt line {number} can't be parsed: {line.strip()}")
-        counts[match.group(1)] = int(match.group(2))
-    if not counts:
-        fail("sta_units.txt is empty")
-    return counts
+        name, cells, flops, macros, slack = match.groups()
+        units[name] = {
+            "cells": int(cells),
+            "flops": int(flops),
+            "macros": int(macros),
+            "slack": None if slack == "none" else float(slack),
+        }
+    expected = ["top"] + [line.strip() for line in hierarchy if line.strip()]
+    missing = [name for name in expected if name not in units]
+    if missing:
+        fail(f"sta_units.txt has no row for {', '.join(missing)}")
+    for name, row in units.items():
+        if row["slack"] is None and row["flops"] + row["macros"] > 0:
+            fail(f"sta_units.txt gives {name} registers but no timed endpoint")
+    return units
 
 
 # Drop bit indices and the flop suffix so a bus reads as one register
@@ -129,12 +144,15 @@ def main():
     problems = [line for line in read(folder, "sta_check.txt") if line.strip()]
     worst = paths(read(folder, "sta_paths.txt"))
     failing = [line for line in read(folder, "sta_endpoints.txt") if "VIOLATED" in line]
-    registers = unit_registers(read(folder, "sta_units.txt"))
+    units = unit_table(read(folder, "sta_units.txt"), read(folder, "sta_hierarchy.txt"))
     modules = paths(read(folder, "sta_modules.txt"), "sta_modules.txt")
     if slack < 0 and not failing:
         fail("sta_endpoints.txt lists no failing endpoint, but the worst slack is negative")
     if failing and not modules:
         fail("sta_modules.txt has no paths, but some endpoints fail")
+    if sum(row["cells"] for row in units.values()) != total:
+        fail(f"sta_units.txt counts {sum(row['cells'] for row in units.values())} cells, "
+             f"synth_stat.txt {total}")
 
     # Print cells and macros
     macros = {name: count for name, count in types.items() if MACRO.match(name)}
@@ -143,17 +161,18 @@ def main():
     for name, count in sorted(macros.items()):
         print(f"  {name}: {count}")
 
-    # Print registers by unit
-    print("registers and macros by unit:")
-    for name, count in sorted(registers.items(), key=lambda item: -item[1]):
-        print(f"  {name}: {count}")
+    # Print the unit table
+    print("units (cells, flip-flops, macros, worst setup slack ps):")
+    for name, row in sorted(units.items(), key=lambda item: -item[1]["cells"]):
+        unit_slack = "no endpoint" if row["slack"] is None else f"{row['slack']:.1f}"
+        print(f"  {name:<16} {row['cells']:>9} {row['flops']:>8} {row['macros']:>5}  {unit_slack}")
 
     # Print setup slack
     print(f"worst setup slack: {slack:.1f} ps")
     print(f"failing endpoints: {len(failing)}")
     by_unit = {}
     for line in failing:
-        name = unit(line.split()[0], registers)
+        name = unit(line.split()[0], units)
         by_unit[name] = by_unit.get(name, 0) + 1
     for name, count in sorted(by_unit.items(), key=lambda item: -item[1]):
         print(f"  {name}: {count}")

@@ -48,22 +48,67 @@ dict for {owner entry} $worst {
     >> $reports/sta_modules.txt
 }
 
-# Count registers per unit
-# A unit is the first level of the hierarchy, whether kept as a module or flattened.
-puts "sta: counting registers"
-set units [dict create]
-foreach cell [all_registers -cells] {
-  set name [get_full_name $cell]
+# Summarize each unit
+# A unit is the first level of the hierarchy, whether kept as a module or flattened into
+# the top with dotted names. Cells and endpoints outside every unit count as top.
+puts "sta: summarizing units"
+proc unit_of {name} {
   set parts [split $name /.]
   if {[llength $parts] > 1} {
-    dict incr units [lindex $parts 0]
-  } else {
-    dict incr units top
+    return [lindex $parts 0]
+  }
+  return top
+}
+
+set file [open $reports/sta_hierarchy.txt w]
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} {
+    puts $file [get_full_name $cell]
   }
 }
+close $file
+
+set cells [dict create top 0]
+set flops [dict create]
+set macros [dict create]
+set slacks [dict create]
+foreach cell [get_cells -hierarchical *] {
+  if {![get_property $cell is_hierarchical]} {
+    dict incr cells [unit_of [get_full_name $cell]]
+  }
+}
+foreach cell [all_registers -cells] {
+  set unit [unit_of [get_full_name $cell]]
+  if {[string match fake* [get_property $cell ref_name]]} {
+    dict incr macros $unit
+  } else {
+    dict incr flops $unit
+  }
+}
+
+# Keep the worst setup slack of the endpoints in each unit
+# An endpoint with no constrained path reports a slack of about 1e30 and is left out.
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  set slack [get_property $pin slack_max]
+  if {$slack > 1e20} {
+    continue
+  }
+  set unit [unit_of [get_full_name $pin]]
+  if {![dict exists $slacks $unit] || $slack < [dict get $slacks $unit]} {
+    dict set slacks $unit $slack
+  }
+}
+
 set file [open $reports/sta_units.txt w]
-dict for {unit count} $units {
-  puts $file "$unit $count"
+dict for {unit count} $cells {
+  set flop_count [expr {[dict exists $flops $unit] ? [dict get $flops $unit] : 0}]
+  set macro_count [expr {[dict exists $macros $unit] ? [dict get $macros $unit] : 0}]
+  if {[dict exists $slacks $unit]} {
+    set slack [format %.1f [dict get $slacks $unit]]
+  } else {
+    set slack none
+  }
+  puts $file "$unit cells $count flops $flop_count macros $macro_count slack $slack"
 }
 close $file
 puts "sta: done"
