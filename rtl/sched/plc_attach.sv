@@ -167,16 +167,20 @@ module plc_attach
   // read costs no far read buffer cycle. Otherwise the lists take turns from a rotating
   // pointer, and a good line waits for a cycle the near scheduler leaves the port free.
   // The turn is picked from registers only, to keep the near issue off the search.
+  localparam int unsigned PICK_LEAVES = 2 ** (FRB_IDX_W + 1);
+
   logic copy_free;
   logic lock_valid_q;
   logic [FRB_IDX_W-1:0] lock_idx_q;
   logic [FRB_ENTRIES-1:0] open;
-  logic [FRB_ENTRIES-1:0] upper;
+  logic [FRB_ENTRIES-1:0] upper_q;
+  logic [FRB_ENTRIES-1:0] upper_d;
   logic snoop;
   logic pick_valid;
   logic pick_go;
   logic [FRB_IDX_W-1:0] pick_idx;
-  logic [FRB_IDX_W-1:0] pointer_q;
+  logic pick_error;
+  logic [RBUF_IDX_W-1:0] pick_rbuf;
   logic serve;
   logic [FRB_IDX_W-1:0] serve_idx;
   logic [RBUF_IDX_W-1:0] serve_rbuf;
@@ -185,38 +189,59 @@ module plc_attach
   always_comb begin
     open = ready_q;
     if (lock_valid_q) open[lock_idx_q] = 1'b0;
-    for (int f = 0; f < FRB_ENTRIES; f++) upper[f] = FRB_IDX_W'(f) >= pointer_q;
   end
 
+  // Search the entries at or above the pointer ahead of all entries, as one doubled vector.
+  // A tree of multiplexers carries the index, error flag and list head of the first entry,
+  // because a priority loop over 160 entries maps to a gate chain as long as the vector.
+  logic [PICK_LEAVES-1:0] pick_found;
+  logic [PICK_LEAVES-1:0][FRB_IDX_W-1:0] pick_leaf_idx;
+  logic [PICK_LEAVES-1:0] pick_leaf_error;
+  logic [PICK_LEAVES-1:0][RBUF_IDX_W-1:0] pick_leaf_rbuf;
+
   always_comb begin
-    logic found_upper;
-    logic [FRB_IDX_W-1:0] first_upper;
-    logic found_any;
-    logic [FRB_IDX_W-1:0] first_any;
-    found_upper = 1'b0;
-    first_upper = '0;
-    found_any   = 1'b0;
-    first_any   = '0;
-    for (int f = FRB_ENTRIES - 1; f >= 0; f--) begin
-      if (open[f] && upper[f]) begin
-        found_upper = 1'b1;
-        first_upper = FRB_IDX_W'(f);
-      end
-      if (open[f]) begin
-        found_any = 1'b1;
-        first_any = FRB_IDX_W'(f);
+    pick_found = '0;
+    pick_leaf_idx = '0;
+    pick_leaf_error = '0;
+    pick_leaf_rbuf = '0;
+    for (int f = 0; f < FRB_ENTRIES; f++) begin
+      pick_found[f] = open[f] && upper_q[f];
+      pick_found[FRB_ENTRIES+f] = open[f];
+      pick_leaf_idx[f] = FRB_IDX_W'(f);
+      pick_leaf_idx[FRB_ENTRIES+f] = FRB_IDX_W'(f);
+      pick_leaf_error[f] = error_q[f];
+      pick_leaf_error[FRB_ENTRIES+f] = error_q[f];
+      pick_leaf_rbuf[f] = next_q[f];
+      pick_leaf_rbuf[FRB_ENTRIES+f] = next_q[f];
+    end
+    for (int level = 0; level <= FRB_IDX_W; level++) begin
+      for (int i = 0; i < (PICK_LEAVES >> (level + 1)); i++) begin
+        pick_leaf_idx[i] = pick_found[2*i] ? pick_leaf_idx[2*i] : pick_leaf_idx[2*i+1];
+        pick_leaf_error[i] = pick_found[2*i] ? pick_leaf_error[2*i] : pick_leaf_error[2*i+1];
+        pick_leaf_rbuf[i] = pick_found[2*i] ? pick_leaf_rbuf[2*i] : pick_leaf_rbuf[2*i+1];
+        pick_found[i] = pick_found[2*i] || pick_found[2*i+1];
       end
     end
-    pick_valid = found_any;
-    pick_idx   = found_upper ? first_upper : first_any;
+  end
+
+  assign pick_valid = pick_found[0];
+  assign pick_idx   = pick_leaf_idx[0];
+  assign pick_error = pick_leaf_error[0];
+  assign pick_rbuf  = pick_leaf_rbuf[0];
+
+  // Move the pointer past the picked entry, wrapping after the last one
+  always_comb begin
+    for (int f = 0; f < FRB_ENTRIES; f++) begin
+      upper_d[f] = pick_idx == FRB_IDX_W'(FRB_ENTRIES - 1) || FRB_IDX_W'(f) > pick_idx;
+    end
   end
 
   assign snoop = frb_busy_i && open[frb_busy_idx_i] && !error_q[frb_busy_idx_i] && copy_free;
-  assign pick_go = pick_valid && (error_q[pick_idx] || (!frb_busy_i && copy_free));
+  assign pick_go = pick_valid && (pick_error || (!frb_busy_i && copy_free));
   assign serve = snoop || pick_go;
   assign serve_idx = snoop ? frb_busy_idx_i : pick_idx;
-  assign serve_rbuf = next_q[serve_idx];
-  assign serve_error = error_q[serve_idx];
+  assign serve_rbuf = snoop ? next_q[frb_busy_idx_i] : pick_rbuf;
+  assign serve_error = !snoop && pick_error;
 
   // Read the link of the served read, and advance its list in the next cycle
   assign link_rd = serve;
@@ -230,13 +255,11 @@ module plc_attach
       error_q <= '0;
       lock_valid_q <= 1'b0;
       lock_idx_q <= '0;
-      pointer_q <= '0;
+      upper_q <= '1;
     end else begin
       lock_valid_q <= serve;
       if (serve) lock_idx_q <= serve_idx;
-      if (pick_go && !snoop) begin
-        pointer_q <= (pick_idx == FRB_IDX_W'(FRB_ENTRIES - 1)) ? '0 : pick_idx + FRB_IDX_W'(1);
-      end
+      if (pick_go && !snoop) upper_q <= upper_d;
       if (unpin_valid_o) ready_q[lock_idx_q] <= 1'b0;
       if (detach) begin
         ready_q[fill_i.frb] <= 1'b1;
@@ -255,8 +278,10 @@ module plc_attach
   assign fail_o = '{write: 1'b0, index: BUF_IDX_W'(serve_rbuf)};
 
   // Copy a good line, reading the far read buffer unless the near scheduler reads it now
-  assign frb_rd_en_o = serve && !serve_error && !snoop;
-  assign frb_rd_idx_o = serve_idx;
+  // The enable and address are taken from the pick alone. A snoop needs the near scheduler
+  // on the port, and then no pick reads it.
+  assign frb_rd_en_o = pick_valid && !pick_error && !frb_busy_i && copy_free;
+  assign frb_rd_idx_o = pick_idx;
 
   // Write the response buffer in a cycle the near scheduler leaves free
   // A copy that meets near R data waits in a register, and no new copy starts meanwhile.
@@ -310,6 +335,8 @@ module plc_attach
   `PLC_ASSERT(a_frb_port_free, frb_rd_en_o |-> !frb_busy_i)
   `PLC_ASSERT(a_rbuf_port_free, rbuf_wr_en_o |-> !rbuf_busy_i)
   `PLC_ASSERT(a_serve_ready, serve |-> ready_q[serve_idx])
+  `PLC_ASSERT(a_serve_error, serve |-> serve_error == error_q[serve_idx])
+  `PLC_ASSERT(a_frb_read, frb_rd_en_o == (serve && !serve_error && !snoop))
   `PLC_ASSERT(a_attach_rbuf, attach_take |-> 32'(hold_req_i.req.index) < RBUF_ENTRIES)
 
 endmodule
