@@ -162,9 +162,11 @@ module plc_resp_order
   end
 
   // Round-robin pick among ready heads
+  // The pointer is kept as the mask of the entries at or above it, so the pick starts from
+  // a register and no compare.
   logic [ENTRIES-1:0] eligible;
-  logic [ENTRIES-1:0] upper_mask;
-  logic [  IDX_W-1:0] pointer_q;
+  logic [ENTRIES-1:0] upper_q;
+  logic [ENTRIES-1:0] upper_d;
   logic               all_found;
   logic [  IDX_W-1:0] all_idx;
   logic               upper_found;
@@ -172,8 +174,11 @@ module plc_resp_order
 
   assign eligible = pending_q & ready_q & head_q;
 
+  // Move the pointer past the issued entry, wrapping after the last one
   always_comb begin
-    for (int i = 0; i < ENTRIES; i++) upper_mask[i] = IDX_W'(i) >= pointer_q;
+    for (int i = 0; i < ENTRIES; i++) begin
+      upper_d[i] = issue_idx_i == IDX_W'(ENTRIES - 1) || IDX_W'(i) > issue_idx_i;
+    end
   end
 
   plc_find_first #(
@@ -187,7 +192,7 @@ module plc_resp_order
   plc_find_first #(
       .ENTRIES(ENTRIES)
   ) u_first_upper (
-      .vec_i  (eligible & upper_mask),
+      .vec_i  (eligible & upper_q),
       .found_o(upper_found),
       .index_o(upper_idx)
   );
@@ -196,8 +201,8 @@ module plc_resp_order
   assign pick_idx_o   = upper_found ? upper_idx : all_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pointer_q <= '0;
-    else if (issue_valid_i) pointer_q <= issue_idx_i + IDX_W'(1);
+    if (!rst_ni) upper_q <= '1;
+    else if (issue_valid_i) upper_q <= upper_d;
   end
 
   assign head_o = pending_q & head_q;
