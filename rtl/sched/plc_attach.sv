@@ -69,7 +69,6 @@ module plc_attach
   line_vec_t [MSHRS-1:0] arrived_q;
   line_vec_t [MSHRS-1:0] write_seen_q;
   line_vec_t [MSHRS-1:0] listed_q;
-  logic [MSHRS-1:0][SB_LINES-1:0][RBUF_IDX_W-1:0] tail_q;
 
   // Decide attach or pass
   // The demanded request of a decision names the MSHR allocated in the same cycle, so its
@@ -107,12 +106,28 @@ module plc_attach
 
   // Detach a list when its line arrives
   // The list moves to its far read buffer entry, which stays pinned until the last read of
-  // the list is answered, so the MSHR can retire and be reused meanwhile.
+  // the list is answered, so the MSHR can retire and be reused meanwhile. The entry is
+  // pinned in the fill cycle and opens one cycle later, once its tail has been read.
   logic detach;
+  logic detach_q;
+  logic [FRB_IDX_W-1:0] detach_frb_q;
+  logic detach_error_q;
 
   assign detach = fill_valid_i && listed_q[fill_i.mshr][fill_i.line];
   assign pin_valid_o = detach;
   assign pin_idx_o = fill_i.frb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) detach_q <= 1'b0;
+    else detach_q <= detach;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (detach) begin
+      detach_frb_q   <= fill_i.frb;
+      detach_error_q <= fill_i.error;
+    end
+  end
 
   // Update line state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,23 +150,71 @@ module plc_attach
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (attach_take) tail_q[mshr][line] <= RBUF_IDX_W'(hold_req_i.req.index);
-  end
+  // Keep the tail of each line's list
+  // An attach and a fill can both read a tail in one cycle, so two copies take the same
+  // writes. An attach reads its line in the cycle it writes it and gets the old tail.
+  localparam int unsigned TAIL_ADDR_W = MSHR_W + LINE_W;
 
-  // Link each attached read to the one before it on the line
+  logic [TAIL_ADDR_W-1:0] attach_tail_addr;
+  logic [ RBUF_IDX_W-1:0] attach_tail;
+  logic [ RBUF_IDX_W-1:0] fill_tail;
+
+  assign attach_tail_addr = {mshr, line};
+
+  plc_ram_1r1w #(
+      .WIDTH(RBUF_IDX_W),
+      .DEPTH(MSHRS * SB_LINES)
+  ) u_attach_tail (
+      .clk_i    (clk_i),
+      .wr_en_i  (attach_take),
+      .wr_addr_i(attach_tail_addr),
+      .wr_data_i(RBUF_IDX_W'(hold_req_i.req.index)),
+      .rd_en_i  (attach_take),
+      .rd_addr_i(attach_tail_addr),
+      .rd_data_o(attach_tail)
+  );
+
+  plc_ram_1r1w #(
+      .WIDTH(RBUF_IDX_W),
+      .DEPTH(MSHRS * SB_LINES)
+  ) u_fill_tail (
+      .clk_i    (clk_i),
+      .wr_en_i  (attach_take),
+      .wr_addr_i(attach_tail_addr),
+      .wr_data_i(RBUF_IDX_W'(hold_req_i.req.index)),
+      .rd_en_i  (detach),
+      .rd_addr_i({fill_i.mshr, fill_i.line}),
+      .rd_data_o(fill_tail)
+  );
+
+  // Link each attached read to the one before it on the line, once its old tail is read
+  logic link_wr_q;
+  logic [RBUF_IDX_W-1:0] link_wr_idx_q;
+  logic link_more_q;
   logic link_rd;
   logic [RBUF_IDX_W-1:0] link_rd_idx;
   link_t link;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) link_wr_q <= 1'b0;
+    else link_wr_q <= attach_take;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (attach_take) begin
+      link_wr_idx_q <= RBUF_IDX_W'(hold_req_i.req.index);
+      link_more_q   <= !fresh && listed_q[mshr][line];
+    end
+  end
 
   plc_ram_1r1w #(
       .WIDTH($bits(link_t)),
       .DEPTH(RBUF_ENTRIES)
   ) u_link (
       .clk_i    (clk_i),
-      .wr_en_i  (attach_take),
-      .wr_addr_i(RBUF_IDX_W'(hold_req_i.req.index)),
-      .wr_data_i(link_t'{more: !fresh && listed_q[mshr][line], rbuf: tail_q[mshr][line]}),
+      .wr_en_i  (link_wr_q),
+      .wr_addr_i(link_wr_idx_q),
+      .wr_data_i(link_t'{more: link_more_q, rbuf: attach_tail}),
       .rd_en_i  (link_rd),
       .rd_addr_i(link_rd_idx),
       .rd_data_o(link)
@@ -175,6 +238,7 @@ module plc_attach
   logic [FRB_ENTRIES-1:0] open;
   logic [FRB_ENTRIES-1:0] upper_q;
   logic [FRB_ENTRIES-1:0] upper_d;
+  logic opening;
   logic snoop;
   logic pick_valid;
   logic pick_go;
@@ -236,11 +300,14 @@ module plc_attach
     end
   end
 
-  assign snoop = frb_busy_i && open[frb_busy_idx_i] && !error_q[frb_busy_idx_i] && copy_free;
+  // Let the near fill read also serve an entry that opens this cycle
+  assign opening = detach_q && frb_busy_idx_i == detach_frb_q;
+  assign snoop = frb_busy_i && copy_free &&
+      (opening ? !detach_error_q : open[frb_busy_idx_i] && !error_q[frb_busy_idx_i]);
   assign pick_go = pick_valid && (pick_error || (!frb_busy_i && copy_free));
   assign serve = snoop || pick_go;
   assign serve_idx = snoop ? frb_busy_idx_i : pick_idx;
-  assign serve_rbuf = snoop ? next_q[frb_busy_idx_i] : pick_rbuf;
+  assign serve_rbuf = !snoop ? pick_rbuf : opening ? fill_tail : next_q[frb_busy_idx_i];
   assign serve_error = !snoop && pick_error;
 
   // Read the link of the served read, and advance its list in the next cycle
@@ -261,16 +328,16 @@ module plc_attach
       if (serve) lock_idx_q <= serve_idx;
       if (pick_go && !snoop) upper_q <= upper_d;
       if (unpin_valid_o) ready_q[lock_idx_q] <= 1'b0;
-      if (detach) begin
-        ready_q[fill_i.frb] <= 1'b1;
-        error_q[fill_i.frb] <= fill_i.error;
+      if (detach_q) begin
+        ready_q[detach_frb_q] <= 1'b1;
+        error_q[detach_frb_q] <= detach_error_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lock_valid_q && link.more) next_q[lock_idx_q] <= link.rbuf;
-    if (detach) next_q[fill_i.frb] <= tail_q[fill_i.mshr][fill_i.line];
+    if (detach_q) next_q[detach_frb_q] <= fill_tail;
   end
 
   // Answer a read of a failed line
@@ -326,16 +393,17 @@ module plc_attach
   `PLC_ASSERT(a_fill_fetched, fill_valid_i |-> fetch_q[fill_i.mshr][fill_i.line])
   `PLC_ASSERT(a_fill_once, fill_valid_i |-> !arrived_q[fill_i.mshr][fill_i.line])
   `PLC_ASSERT(a_detach_free, detach |-> !ready_q[fill_i.frb])
+  `PLC_ASSERT(a_open_free, detach_q |-> !ready_q[detach_frb_q])
+  `PLC_ASSERT(a_detach_apart, !(detach && detach_q && fill_i.frb == detach_frb_q))
   `PLC_ASSERT(a_alloc_unlisted, alloc_i |-> listed_q[alloc_idx_i] == '0)
   `PLC_ASSERT(a_attach_not_detach,
               !(attach_take && detach && fill_i.mshr == mshr && fill_i.line == line))
   `PLC_ASSERT(a_copy_kept, !(copy_pending_q && copy_held_q && rbuf_busy_i))
-  `PLC_ASSERT(a_link_apart,
-              !(attach_take && link_rd && link_rd_idx == RBUF_IDX_W'(hold_req_i.req.index)))
+  `PLC_ASSERT(a_link_apart, !(link_wr_q && link_rd && link_rd_idx == link_wr_idx_q))
   `PLC_ASSERT(a_frb_port_free, frb_rd_en_o |-> !frb_busy_i)
   `PLC_ASSERT(a_rbuf_port_free, rbuf_wr_en_o |-> !rbuf_busy_i)
-  `PLC_ASSERT(a_serve_ready, serve |-> ready_q[serve_idx])
-  `PLC_ASSERT(a_serve_error, serve |-> serve_error == error_q[serve_idx])
+  `PLC_ASSERT(a_serve_ready, serve |-> ready_q[serve_idx] || snoop && opening)
+  `PLC_ASSERT(a_serve_error, serve && !(snoop && opening) |-> serve_error == error_q[serve_idx])
   `PLC_ASSERT(a_frb_read, frb_rd_en_o == (serve && !serve_error && !snoop))
   `PLC_ASSERT(a_attach_rbuf, attach_take |-> 32'(hold_req_i.req.index) < RBUF_ENTRIES)
 
