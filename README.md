@@ -84,7 +84,7 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
-| `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
+| `make synth` | ASAP7 synthesis, one module at a time, slow-corner timing and a table of cells, flip-flops, macros and worst slack per unit, outside CI |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make formal` and
 `make mutants` in that order. `make test-ref`, `make test-unit` and `make test-top` run one
@@ -134,6 +134,7 @@ and a far latency of 150 cycles.
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed) | `make synth` |
 | Worst paths, whole slice | None stated | The tag pipeline's CAM query through the stage 2 attach decision and the predictor look-up enable into the predictor's forward register, -341.9 ps, 69 logic levels. Every failing endpoint is in `plc_predictor`. The read order of `plc_resp_sched` now has +84.7 ps | `make synth` |
+| Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
@@ -162,10 +163,6 @@ and a far latency of 150 cycles.
   miss also waits while the previous placement is in flight, because there is one
   placement entry. At most 16 requests (half the hold queue) attach to one placement,
   and a request to the demanded line itself never attaches, so it waits for the layout.
-- `plc_attach` synthesized alone (`syn/synth.sh` with `DESIGN_NAME=plc_attach`) has
-  101,143 cells and a worst slack of +65.3 ps, on the path from its rotating pointer
-  through the 160-entry pick to the far read buffer read enable. Inside the slice that
-  enable also drives the buffer address, so the pick may need a register.
 - `placement_overlap` reads its own tag-debug values with a poll loop that stops after
   3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
 - Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
