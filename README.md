@@ -132,8 +132,9 @@ and a far latency of 150 cycles.
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 1,247,956 cells, 315,056 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed) | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed), measured before the predictor, attach and read order changes | `make synth` |
 | Worst paths, whole slice | None stated | The tag pipeline's CAM query through the stage 2 attach decision and the predictor look-up enable into the predictor's forward register, -341.9 ps, 69 logic levels. Every failing endpoint is in `plc_predictor`. The read order of `plc_resp_sched` now has +84.7 ps | `make synth` |
+| Footprint predictor alone | Not negative at 333 MHz | 14,037 cells (20 fakeregfile_128x64), worst slack +1,530.8 ps (`lookup_valid_i` to the history RAM read address) | `syn/synth.sh` with `DESIGN_NAME=plc_predictor` |
 | Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
@@ -175,17 +176,19 @@ and a far latency of 150 cycles.
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
   admitted about 2,050 requests.
-- The slice misses 333 MHz in `make synth`: -341.9 ps worst slack, with 21 failing
-  endpoints, all in `plc_predictor`. The path starts at the tag pipeline's CAM query,
-  runs about 1,500 ps through the stage 2 attach decision in `plc_tag_attach` to the
-  predictor look-up enable, and ends at the predictor's forward register, whose compare
-  follows the look-up select of the read index. Timed on the netlist of the previous
-  build, the same endpoint had +130.4 ps. The predictor's RTL did not change, and in the
-  new netlist one unbuffered net inside it takes 656 ps, so the miss comes from how that
-  module was mapped on a path that had little margin. Comparing the merge index with
-  both read indexes ahead of the select would take the look-up enable off the compare,
-  but that change was not made or synthesized. The read order of `plc_resp_sched`, which
-  failed by -166.5 ps in the previous build, now has +84.7 ps.
+- The slice missed 333 MHz in the last complete `make synth`: -341.9 ps worst slack,
+  with 21 failing endpoints, all in `plc_predictor`. The path starts at the tag
+  pipeline's CAM query, runs about 1,500 ps through the stage 2 attach decision in
+  `plc_tag_attach` to the predictor look-up enable, and ends at the predictor's forward
+  register. The merge index is now compared with both read indexes ahead of the look-up
+  select, so the enable only picks one of two compare results. In the predictor
+  synthesized alone, `lookup_valid_i` reaches the forward register 271 ps after the input
+  (728 ps before the change), but it still takes 819 ps to reach the history RAM read
+  address, because the read index fans out to 20 macros. That path is the likely next
+  limit in the slice. The whole slice has not been timed since. The `make synth` run on
+  the predictor change was stopped by the kernel's out-of-memory handler in the Yosys
+  step and was not started again, so the figures of the whole slice above, and the
+  per-unit table that `make synth` now prints, have not been measured on the current RTL.
 - The specification does not say whether a failed line that a later miss fetched again,
   and that a partial write then made dirty in the new residency, is written back before
   the repair step. The RTL writes it back, because the fetch gave it defined data, and
