@@ -455,11 +455,15 @@ the allocation hand-off. Every other request goes to the hold queue unchanged.
 ``hold_ready`` is the hold queue's ready, which never depends on the request.
 
 The attached reads of one (MSHR, line) form a list through a 256-entry link RAM
-indexed by response buffer entry. A list is kept by its last read (per-line tail and
-flag registers), and each read links to the one attached before it, so attaching takes
-one cycle and no table is searched. Arrival and write-seen bits per (MSHR, line) are
-cleared at allocation. When the fill of a line arrives, its list moves to a register
-indexed by the line's far read buffer entry, and the entry is pinned. The MSHR can
+indexed by response buffer entry. A list is kept by its last read, and each read links
+to the one attached before it, so attaching takes one cycle and no table is searched.
+The per-line tails sit in two ``plc_ram_1r1w`` copies that take the same writes, one
+read by attaches and one by fills, because both can read a tail in one cycle. An attach
+reads the old tail of its line in the cycle it writes the new one, and the link RAM is
+written one cycle later. Per-line flags stay in registers. Arrival and write-seen bits per (MSHR, line) are
+cleared at allocation. When the fill of a line arrives, the line's far read buffer entry
+is pinned, and one cycle later, once the tail has been read, its list moves to a
+register indexed by that entry. The MSHR can
 therefore retire and be reused while its copies are still pending.
 
 One read is answered per cycle. When the near scheduler reads a pinned entry for its
