@@ -332,13 +332,13 @@ Failed far reads
 ================
 
 The far scheduler marks a fill whose far R carried an error, and the fill is still written
-into its slot. The miss engine (``plc_mshr_fail``) then keeps three line vectors per MSHR.
+into its slot. The miss engine (``plc_mshr_fail``) then keeps the following state per MSHR.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 80
 
-   * - Vector
+   * - State
      - Use
    * - Release failure
      - Lines whose held requests are answered SLVERR when the hold queue releases them.
@@ -352,6 +352,9 @@ into its slot. The miss engine (``plc_mshr_fail``) then keeps three line vectors
    * - Full writes
      - Lines with a full write decided since the allocation, so that a failure arriving
        after that write leaves the line out of the decision failure.
+   * - First eviction
+     - The first victim group taken on the super-block since the allocation, with the
+       lines that a full write or a later miss had defined when it was taken.
 
 A failed request that is not held goes from stage 4 straight to the response scheduler,
 which answers it SLVERR with zero data and without a near access. A held request is
@@ -370,9 +373,14 @@ of one entry, masks the failed lines out of the victim's dirty vector, traces it
 index, the failed MSHR stays allocated and its CAM entry keeps matching.
 
 Every other eviction drops the same lines. The write-back engine looks up the failed
-lines of each victim when it takes a victim group, and a far read error that arrives
-later clears its line from every group that has not started its read-out. A miss that
-fetches a failed line again ends the drop for that line but not its SLVERR answers.
+lines of each victim when it takes a victim group. A far read error that arrives after the
+super-block was evicted clears its line only from the group of the first eviction, and
+only when no full write or later miss had defined the line before that group was taken.
+That group is behind the failed MSHR in its set chain, so its read-out has not started. A
+full write decided after the eviction belongs to the new residency and is written back
+from there. Any later group of the super-block evicts a residency that a younger decision
+filled, and the line it holds is defined. A miss that fetches a failed line again ends
+the drop for that line but not its SLVERR answers.
 
 A stage 3 request that waits for an MSHR cannot deadlock against repair steps. Only
 failed MSHRs wait for repairs, and each can free itself once the older failure on its

@@ -514,8 +514,10 @@ run.
        read by then. Two more directed cases place four deferred fills only after all their
        far data is parked (120 lines), and stall the near side while four 64-line fills
        fetch, which must take all 160 far read buffer entries. Every victim group is
-       checked for the failed lines it must drop, including failures that arrive after the
-       group was taken. Every coverage minimum is printed with its count, and the plusargs
+       checked for the failed lines it must drop. Random full writes and taken groups
+       check that a failure arriving after the first eviction of its super-block is sent
+       to that group only, and only when no full write or refetch decided before the
+       group had defined the line. Every coverage minimum is printed with its count, and the plusargs
        ``+skip_cases``, ``+skip_park``, ``+skip_stall``, ``+skip_fills`` and
        ``+skip_random`` leave out a phase so that its minimums can be seen to fail
    * - ``hold_queue``
@@ -545,7 +547,9 @@ run.
    * - ``wb_engine``
      - Random victim groups of three tags in two sets, B in any order, far read look-ups
        against earlier snapshots of the live groups, far write order and data per line,
-       and forwarded data taken from the youngest older record
+       and forwarded data taken from the youngest older record. Late far read failures
+       name one group that waits behind an older group of its set, and the line must be
+       dropped from that group only while other records of the same line still write it
 
 Murphi cases
 ============

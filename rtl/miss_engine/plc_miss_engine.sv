@@ -45,12 +45,15 @@ module plc_miss_engine
     input  logic          [    MSHR_W-1:0] repair_done_idx_i,
     input  logic          [    MSHR_W-1:0] repair_idx_i,
     output line_vec_t                      repair_drop_o,
-    // Only the set and the victim tags of a group are looked up
+    input  logic                           group_take_i,
+    input  logic          [   GROUP_W-1:0] group_idx_i,
+    // Only the set, the mask and the victim tags of a group are looked up
     /* verilator lint_off UNUSEDSIGNAL */
     input  victim_group_t                  group_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output line_vec_t     [      TAGS-1:0] group_drop_o,
     output logic                           late_drop_valid_o,
+    output logic          [   GROUP_W-1:0] late_drop_group_o,
     output logic          [ SB_ADDR_W-1:0] late_drop_sb_o,
     output logic          [    LINE_W-1:0] late_drop_line_o,
     output logic          [     MSHRS-1:0] op_ready_o,
@@ -200,10 +203,14 @@ module plc_miss_engine
       .repair_done_idx_i(repair_done_idx_i),
       .repair_idx_i     (repair_idx_i),
       .repair_drop_o    (repair_drop_o),
+      .group_take_i     (group_take_i),
+      .group_idx_i      (group_idx_i),
       .group_set_i      (group_i.set),
+      .group_mask_i     (group_i.mask),
       .group_tag_i      (group_tag),
       .group_drop_o     (group_drop_o),
       .late_drop_valid_o(late_drop_valid_o),
+      .late_drop_group_o(late_drop_group_o),
       .late_drop_sb_o   (late_drop_sb_o),
       .late_drop_line_o (late_drop_line_o)
   );

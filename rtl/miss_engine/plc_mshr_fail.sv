@@ -47,10 +47,14 @@ module plc_mshr_fail
     input  logic        [   MSHR_W-1:0]            repair_idx_i,
     output line_vec_t                              repair_drop_o,
     // failed lines that evictions must not write back
+    input  logic                                   group_take_i,
+    input  logic        [  GROUP_W-1:0]            group_idx_i,
     input  logic        [    SET_W-1:0]            group_set_i,
+    input  logic        [     TAGS-1:0]            group_mask_i,
     input  logic        [     TAGS-1:0][TAG_W-1:0] group_tag_i,
     output line_vec_t   [     TAGS-1:0]            group_drop_o,
     output logic                                   late_drop_valid_o,
+    output logic        [  GROUP_W-1:0]            late_drop_group_o,
     output logic        [SB_ADDR_W-1:0]            late_drop_sb_o,
     output logic        [   LINE_W-1:0]            late_drop_line_o
 );
@@ -69,6 +73,14 @@ module plc_mshr_fail
   // SLVERR on hits, so these vectors are kept apart from dfail.
   line_vec_t [MSHRS-1:0] wfail_q;
   line_vec_t [MSHRS-1:0] fresh_q;
+
+  // First victim group after the allocation that evicts the super-block, with the lines
+  // that a full write or a refetch had defined when it was taken. A failure that arrives
+  // later is dropped from that group only, because any later group of the super-block
+  // evicts a residency that a younger decision filled.
+  logic [MSHRS-1:0] evicted_q;
+  logic [MSHRS-1:0][GROUP_W-1:0] evict_group_q;
+  line_vec_t [MSHRS-1:0] evict_keep_q;
 
   // One repair record per MSHR index
   logic [MSHRS-1:0] rec_valid_q;
@@ -154,11 +166,36 @@ module plc_mshr_fail
     end
   end
 
-  // Pass on failures that arrive after the eviction of their line was decided
-  logic late_drop;
+  // Find the first eviction of each live operation
+  logic [MSHRS-1:0] evict_now;
 
-  assign late_drop = fill_err_i && !full_q[fill_mshr_i][fill_line_i] &&
-      !(full_valid_i && full_i.sb == own_sb[fill_mshr_i] && full_i.line == fill_line_i);
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      evict_now[m] = 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        if (group_mask_i[t] && {group_tag_i[t], group_set_i} == own_sb[m]) evict_now[m] = 1'b1;
+      end
+      evict_now[m] = evict_now[m] && group_take_i && live_i[m] && !evicted_q[m];
+    end
+  end
+
+  // Pass on failures that arrive after the first eviction was taken
+  logic late_drop;
+  logic [GROUP_W-1:0] late_group;
+  line_vec_t fill_keep;
+
+  always_comb begin
+    if (evicted_q[fill_mshr_i]) begin
+      late_group = evict_group_q[fill_mshr_i];
+      fill_keep  = evict_keep_q[fill_mshr_i];
+    end else begin
+      late_group = group_idx_i;
+      fill_keep  = full_q[fill_mshr_i] | fresh_q[fill_mshr_i];
+    end
+  end
+
+  assign late_drop = fill_err_i && (evicted_q[fill_mshr_i] || evict_now[fill_mshr_i]) &&
+      !fill_keep[fill_line_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) late_drop_valid_o <= 1'b0;
@@ -167,8 +204,9 @@ module plc_mshr_fail
 
   always_ff @(posedge clk_i) begin
     if (late_drop) begin
-      late_drop_sb_o   <= own_sb[fill_mshr_i];
-      late_drop_line_o <= fill_line_i;
+      late_drop_group_o <= late_group;
+      late_drop_sb_o    <= own_sb[fill_mshr_i];
+      late_drop_line_o  <= fill_line_i;
     end
   end
 
@@ -192,6 +230,9 @@ module plc_mshr_fail
       failed_q <= '0;
       wfail_q <= '0;
       fresh_q <= '0;
+      evicted_q <= '0;
+      evict_group_q <= '0;
+      evict_keep_q <= '0;
       rec_valid_q <= '0;
       rec_sent_q <= '0;
       rec_sb_q <= '0;
@@ -255,6 +296,13 @@ module plc_mshr_fail
         fresh_q[m] <= fresh_d;
         if (fill_err_i && MSHR_W'(m) == fill_mshr_i) failed_q[m] <= 1'b1;
 
+        // Snapshot the defined lines at the first eviction
+        if (evict_now[m]) begin
+          evicted_q[m] <= 1'b1;
+          evict_group_q[m] <= group_idx_i;
+          evict_keep_q[m] <= full_q[m] | fresh_q[m];
+        end
+
         // Records
         begin
           line_vec_t rec_wfail_d;
@@ -284,6 +332,7 @@ module plc_mshr_fail
           failed_q[m] <= 1'b0;
           wfail_q[m] <= '0;
           fresh_q[m] <= '0;
+          evicted_q[m] <= 1'b0;
         end
       end
       if (repair_valid_o && repair_ready_i) rec_sent_q[send_idx] <= 1'b1;

@@ -274,6 +274,7 @@ module plc_slice
   line_vec_t repair_drop;
   line_vec_t [TAGS-1:0] group_drop;
   logic late_drop_valid;
+  logic [GROUP_W-1:0] late_drop_group;
   logic [SB_ADDR_W-1:0] late_drop_sb;
   logic [LINE_W-1:0] late_drop_line;
   logic s4_fail_valid;
@@ -552,9 +553,12 @@ module plc_slice
       .repair_done_idx_i  (repair_done_idx),
       .repair_idx_i       (repair_done_idx),
       .repair_drop_o      (repair_drop),
+      .group_take_i       (chain_grp_alloc),
+      .group_idx_i        (group_idx),
       .group_i            (group),
       .group_drop_o       (group_drop),
       .late_drop_valid_o  (late_drop_valid),
+      .late_drop_group_o  (late_drop_group),
       .late_drop_sb_o     (late_drop_sb),
       .late_drop_line_o   (late_drop_line),
       .op_ready_o         (op_ready),
@@ -694,6 +698,7 @@ module plc_slice
       .grp_read_o       (grp_read),
       .group_drop_i     (group_drop),
       .late_drop_valid_i(late_drop_valid),
+      .late_drop_group_i(late_drop_group),
       .late_drop_sb_i   (late_drop_sb),
       .late_drop_line_i (late_drop_line),
       .fwd_query_valid_i(fwd_query_valid),

@@ -23,6 +23,7 @@ module plc_wb_engine
     // Failed lines dropped from write-backs
     input  line_vec_t     [     TAGS-1:0] group_drop_i,
     input  logic                          late_drop_valid_i,
+    input  logic          [  GROUP_W-1:0] late_drop_group_i,
     input  logic          [SB_ADDR_W-1:0] late_drop_sb_i,
     input  logic          [   LINE_W-1:0] late_drop_line_i,
 
@@ -353,14 +354,18 @@ module plc_wb_engine
   entry_info_t b_info;
   logic [GROUPS-1:0][TAGS-1:0] late_hit;
 
-  // Match a late failure against the groups that have not started their read-out. Only a
-  // group behind the failed miss in its set chain can match a line it still writes back,
-  // and its read-out starts after the miss has finished.
+  // Clear a late failure from the one group that the miss engine names. That group is
+  // behind the failed miss in its set chain, so its read-out has not started yet.
+  logic late_started;
+
+  assign late_started = !live_q[late_drop_group_i] || readout_done_q[late_drop_group_i] ||
+      (state_q != SCAN_IDLE && active_group_q == late_drop_group_i);
+
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int t = 0; t < TAGS; t++) begin
-        late_hit[g][t] = late_drop_valid_i && live_q[g] && !readout_done_q[g] &&
-            !(state_q != SCAN_IDLE && active_group_q == GROUP_W'(g)) &&
+        late_hit[g][t] = late_drop_valid_i && !late_started &&
+            late_drop_group_i == GROUP_W'(g) &&
             {victim_tag_q[g][t], group_set_q[g]} == late_drop_sb_i;
       end
     end
@@ -695,6 +700,7 @@ module plc_wb_engine
   `PLC_ASSERT(a_b_issued, far_b_valid_i |-> entry_open[far_b_idx_i] && issued_q[far_b_idx_i])
   `PLC_ASSERT(a_pending_positive, far_b_valid_i |-> pending_q[b_info.group] != '0)
   `PLC_ASSERT(a_late_unread, late_drop_valid_i |-> !active_late_line)
+  `PLC_ASSERT(a_late_waiting, late_drop_valid_i |-> !late_started)
   `PLC_ASSERT(a_records_clear, group_take |-> record_lines_q[free_group] == '0)
   `PLC_ASSERT(a_alloc_unpinned, stage_c_take |-> pin_q[wbb_pick_q] == '0)
   `PLC_ASSERT(a_pin_range, fwd_hit && !unpin_vec[fwd_hit_idx] |-> pin_q[fwd_hit_idx] != '1)

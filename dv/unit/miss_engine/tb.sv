@@ -88,9 +88,14 @@ module tb;
   line_vec_t repair_drop;
   victim_group_t group;
   line_vec_t [TAGS-1:0] group_drop;
+  logic group_take;
+  logic [GROUP_W-1:0] group_idx;
   logic late_drop_valid;
+  logic [GROUP_W-1:0] late_drop_group;
   logic [SB_ADDR_W-1:0] late_drop_sb;
   logic [LINE_W-1:0] late_drop_line;
+  logic full_valid;
+  cam_query_t full_line;
 
   always #5 clk = ~clk;
 
@@ -126,8 +131,8 @@ module tb;
       .hold_full_release_i(1'b0),
       .s4_query_i         (s4_query),
       .s4_failed_o        (s4_failed),
-      .full_valid_i       (1'b0),
-      .full_i             ('0),
+      .full_valid_i       (full_valid),
+      .full_i             (full_line),
       .repair_valid_o     (repair_valid),
       .repair_o           (repair_req),
       .repair_ready_i     (repair_ready),
@@ -135,9 +140,12 @@ module tb;
       .repair_done_idx_i  (repair_done_idx),
       .repair_idx_i       (repair_done_idx),
       .repair_drop_o      (repair_drop),
+      .group_take_i       (group_take),
+      .group_idx_i        (group_idx),
       .group_i            (group),
       .group_drop_o       (group_drop),
       .late_drop_valid_o  (late_drop_valid),
+      .late_drop_group_o  (late_drop_group),
       .late_drop_sb_o     (late_drop_sb),
       .late_drop_line_o   (late_drop_line),
       .op_ready_o         (op_ready),
@@ -273,8 +281,21 @@ module tb;
   line_vec_t fresh_lines[MSHRS];
   line_vec_t rec_drop[MSHRS];
   bit late_due = 1'b0;
+  int unsigned late_group;
   logic [SB_ADDR_W-1:0] late_sb;
   logic [LINE_W-1:0] late_line;
+
+  // Every fill error, the lines full writes defined since the allocation, and the first
+  // victim group taken on the super-block with the lines defined by then
+  line_vec_t error_lines[MSHRS];
+  line_vec_t full_lines[MSHRS];
+  bit evicted[MSHRS];
+  int unsigned evict_group[MSHRS];
+  line_vec_t evict_keep[MSHRS];
+  int unsigned full_writes = 0;
+  int unsigned evictions = 0;
+  int unsigned late_after_full = 0;
+  int unsigned kept_by_full = 0;
   int unsigned group_drops = 0;
   int unsigned late_drops = 0;
   int unsigned refetches = 0;
@@ -787,8 +808,15 @@ module tb;
       drop_lines[m]   = '0;
       fresh_lines[m]  = '0;
       rec_drop[m]     = '0;
+      error_lines[m]  = '0;
+      full_lines[m]   = '0;
+      evicted[m]      = 1'b0;
     end
     group = '0;
+    group_take = 1'b0;
+    group_idx = '0;
+    full_valid = 1'b0;
+    full_line = '0;
     chain_go = '0;
     far_rd_ready = 1'b0;
     far_fill_valid = 1'b0;
@@ -1079,20 +1107,44 @@ module tb;
       // Victim group look-up, mostly on super-blocks with a live MSHR or a record
       begin
         logic [SB_ADDR_W-1:0] known[$];
+        line_vec_t known_lines[$];
         for (int unsigned m = 0; m < MSHRS; m++) begin
-          if (live[m] || kept[m]) known.push_back(sb_of(mm[m].op.tag, mm[m].op.set));
-          if (rec_valid[m]) known.push_back(rec_sb[m]);
+          if (live[m] || kept[m]) begin
+            known.push_back(sb_of(mm[m].op.tag, mm[m].op.set));
+            known_lines.push_back(mm[m].op.fetch);
+          end
+          if (rec_valid[m]) begin
+            known.push_back(rec_sb[m]);
+            known_lines.push_back(rec_lines[m]);
+          end
         end
         group = '0;
         group.set = SET_W'($urandom_range(TEST_SETS - 1));
         if (known.size() != 0) group.set = known[$urandom_range(known.size()-1)][SET_W-1:0];
         for (int unsigned t = 0; t < TAGS; t++) begin
           logic [SB_ADDR_W-1:0] pick;
+          group.mask[t] = $urandom_range(1);
           group.victim[t].tag = TAG_W'($urandom_range(TAG_POOL - 1));
           if (known.size() != 0 && $urandom_range(99) < 60) begin
             pick = known[$urandom_range(known.size()-1)];
             if (pick[SET_W-1:0] == group.set) group.victim[t].tag = pick[SB_ADDR_W-1:SET_W];
           end
+        end
+
+        // Take some groups, and decide full writes mostly on lines that misses fetch
+        group_take = !directed && !fills_only && $urandom_range(99) < 10;
+        group_idx = GROUP_W'($urandom_range(GROUPS - 1));
+        full_valid = !directed && !fills_only && known.size() != 0 && $urandom_range(99) < 8;
+        full_line = '0;
+        if (full_valid) begin
+          int unsigned k;
+          int unsigned lines[$];
+          k = $urandom_range(known.size() - 1);
+          full_line.sb = known[k];
+          full_line.line = LINE_W'($urandom_range(SB_LINES - 1));
+          for (int unsigned j = 0; j < SB_LINES; j++) if (known_lines[k][j]) lines.push_back(j);
+          if (lines.size() != 0 && $urandom_range(99) < 75)
+            full_line.line = LINE_W'(lines[$urandom_range(lines.size() - 1)]);
         end
       end
 
@@ -1105,7 +1157,9 @@ module tb;
           far_fill.mshr  = MSHR_W'(frb_mshr[f]);
           far_fill.line  = LINE_W'(frb_line[f]);
           far_fill.frb   = FRB_IDX_W'(f);
-          far_fill.error = $urandom_range(99) < error_pct;
+          // Fail half the fills of fully written lines, to reach late failures around a group
+          far_fill.error =
+              $urandom_range(99) < (full_lines[frb_mshr[f]][frb_line[f]] ? 50 : error_pct);
           if (mm[frb_mshr[f]].deferred) begin
             if (mm[frb_mshr[f]].placed) begin
               late_fills++;
@@ -1300,12 +1354,15 @@ module tb;
         check(late_drop_valid == late_due, $sformatf(
               "late drop %0d, expected %0d", late_drop_valid, late_due));
         if (late_due && late_drop_valid) begin
-          check(late_drop_sb == late_sb && late_drop_line == late_line, $sformatf(
-                "late drop of %h line %0d, expected %h line %0d",
+          check(late_drop_sb == late_sb && late_drop_line == late_line &&
+                  32'(late_drop_group) == late_group, $sformatf(
+                "late drop of %h line %0d in group %0d, expected %h line %0d in group %0d",
                 late_drop_sb,
                 late_drop_line,
+                late_drop_group,
                 late_sb,
-                late_line
+                late_line,
+                late_group
                 ));
           late_drops++;
         end
@@ -1352,12 +1409,12 @@ module tb;
               x.go && x.reads_done == x.move_src.size() && x.writes_done == x.move_src.size() &&
                 x.fills_done == x.fills_total,
               $sformatf("MSHR %0d op_ready too early", m));
-          check(x.placed_own == expect_own(x, failed_lines[m]), $sformatf(
+          check(x.placed_own == expect_own(x, error_lines[m]), $sformatf(
                 "MSHR %0d reported own lines %h, expected %h",
                 m,
                 x.placed_own,
                 expect_own(
-                    x, failed_lines[m]
+                    x, error_lines[m]
                 )
                 ));
           check(x.placed_nb == (x.op.kind == OP_RELOCATE ? x.op.nb_present : '0), $sformatf(
@@ -1402,23 +1459,74 @@ module tb;
                     ));
             end
             live[m] = 1'b0;
-            kept[m] = failed_lines[m] != '0;
+            kept[m] = error_lines[m] != '0;
             set_owner[x.op.set] = -1;
             retired++;
           end
         end
       end
 
-      // Errors and repairs take effect at the clock edge
-      late_due = far_fill_valid && far_fill.error;
-      if (late_due) begin
-        mshr_model x;
-        x = mm[far_fill.mshr];
-        failed_lines[far_fill.mshr][far_fill.line] = 1'b1;
-        drop_lines[far_fill.mshr][far_fill.line] = !fresh_lines[far_fill.mshr][far_fill.line];
-        late_sb = sb_of(x.op.tag, x.op.set);
-        late_line = far_fill.line;
+      // Find the live operations that a group taken now evicts for the first time
+      begin
+        bit [MSHRS-1:0] evict_now;
+        evict_now = '0;
+        for (int unsigned m = 0; m < MSHRS; m++) begin
+          for (int unsigned t = 0; t < TAGS; t++) begin
+            if (group_take && (live[m] || kept[m]) && !evicted[m] && group.mask[t] &&
+                sb_of(group.victim[t].tag, group.set) == sb_of(mm[m].op.tag, mm[m].op.set))
+              evict_now[m] = 1'b1;
+          end
+        end
+
+        // Errors take effect at the clock edge. A late drop goes to the first group that
+        // evicted the super-block, unless a decision older than that group defined the line.
+        late_due = 1'b0;
+        if (far_fill_valid && far_fill.error) begin
+          int unsigned f;
+          int unsigned j;
+          line_vec_t keep;
+          f = far_fill.mshr;
+          j = far_fill.line;
+          keep = evicted[f] ? evict_keep[f] : full_lines[f] | fresh_lines[f];
+          late_due = (evicted[f] || evict_now[f]) && !keep[j];
+          late_group = evicted[f] ? evict_group[f] : group_idx;
+          if (late_due && full_lines[f][j]) late_after_full++;
+          if ((evicted[f] || evict_now[f]) && keep[j] && full_lines[f][j]) kept_by_full++;
+          error_lines[f][j] = 1'b1;
+          if (!full_lines[f][j]) failed_lines[f][j] = 1'b1;
+          if (!full_lines[f][j] && !fresh_lines[f][j]) drop_lines[f][j] = 1'b1;
+          late_sb = sb_of(mm[f].op.tag, mm[f].op.set);
+          late_line = far_fill.line;
+        end
+
+        // Keep the lines defined at the first eviction
+        for (int unsigned m = 0; m < MSHRS; m++) begin
+          if (evict_now[m]) begin
+            evicted[m] = 1'b1;
+            evict_group[m] = group_idx;
+            evict_keep[m] = full_lines[m] | fresh_lines[m];
+            evictions++;
+          end
+        end
       end
+
+      // A full write ends the failure of its line for later decisions and drops
+      if (full_valid) begin
+        full_writes++;
+        for (int unsigned m = 0; m < MSHRS; m++) begin
+          if ((live[m] || kept[m]) && sb_of(mm[m].op.tag, mm[m].op.set) == full_line.sb) begin
+            full_lines[m][full_line.line] = 1'b1;
+            failed_lines[m][full_line.line] = 1'b0;
+            drop_lines[m][full_line.line] = 1'b0;
+          end
+          if (rec_valid[m] && rec_sb[m] == full_line.sb) begin
+            rec_lines[m][full_line.line] = 1'b0;
+            rec_drop[m][full_line.line]  = 1'b0;
+          end
+        end
+      end
+
+      // Repairs take effect at the clock edge
       if (repair_done) begin
         rec_valid[repair_done_idx] = 1'b0;
         repairs++;
@@ -1642,6 +1750,9 @@ module tb;
         failed_lines[mshr_alloc_idx] = '0;
         drop_lines[mshr_alloc_idx]   = '0;
         fresh_lines[mshr_alloc_idx]  = '0;
+        error_lines[mshr_alloc_idx]  = '0;
+        full_lines[mshr_alloc_idx]   = '0;
+        evicted[mshr_alloc_idx]      = 1'b0;
         if (hold_insert && hold_insert_mshr == mshr_alloc_idx) begin
           mm[mshr_alloc_idx].held++;
           mm[mshr_alloc_idx].held_keys.push_back(mshr_alloc.line);
@@ -1729,6 +1840,10 @@ module tb;
     at_least(group_drops, 101, "victim groups with dropped failed lines");
     at_least(late_drops, 21, "failed lines dropped after their group was taken");
     at_least(refetches, 1, "failed lines fetched again before their repair");
+    at_least(full_writes, 1001, "full writes decided");
+    at_least(evictions, 101, "first evictions of a live operation");
+    at_least(late_after_full, 1, "late drops of a line fully written after its group");
+    at_least(kept_by_full, 1, "late failures of a line fully written before its group");
 
     // Hold queue and line reports
     at_least(cam_hits, 1001, "CAM hits");
@@ -1749,6 +1864,8 @@ module tb;
              fill_errors, records, repairs, failed_hits);
     $display("miss_engine: %0d groups with dropped lines, %0d late drops, %0d refetched drops",
              group_drops, late_drops, refetches);
+    $display("miss_engine: %0d full writes, %0d first evictions, late failures on lines fully written after the group %0d dropped, before it %0d kept",
+             full_writes, evictions, late_after_full, kept_by_full);
     $display(
         "miss_engine: %0d lines reported in place, %0d neighbour, %0d also moved by another MSHR",
         places, nb_places, shared_places);

@@ -46,6 +46,10 @@ module tb;
   logic far_b_valid;
   logic [WBB_IDX_W-1:0] far_b_idx;
   logic writeback;
+  logic late_drop_valid;
+  logic [GROUP_W-1:0] late_drop_group;
+  logic [SB_ADDR_W-1:0] late_drop_sb;
+  logic [LINE_W-1:0] late_drop_line;
 
   plc_wb_engine u_dut (
       .clk_i            (clk_i),
@@ -61,9 +65,10 @@ module tb;
       .grp_live_o       (grp_live),
       .grp_read_o       (grp_read),
       .group_drop_i     ('0),
-      .late_drop_valid_i(1'b0),
-      .late_drop_sb_i   ('0),
-      .late_drop_line_i ('0),
+      .late_drop_valid_i(late_drop_valid),
+      .late_drop_group_i(late_drop_group),
+      .late_drop_sb_i   (late_drop_sb),
+      .late_drop_line_i (late_drop_line),
       .fwd_query_valid_i(fwd_query_valid),
       .fwd_query_sb_i   (fwd_query_sb),
       .fwd_query_line_i (fwd_query_line),
@@ -191,6 +196,13 @@ module tb;
   int waits = 0;
   int nones = 0;
   int copies_done = 0;
+  int late_percent = 4;
+  int late_drops = 0;
+  int late_shared = 0;
+
+  // Late failure in flight to the engine
+  int late_record;
+  int late_line;
 
   function automatic logic [DATA_W-1:0] random_data();
     logic [DATA_W-1:0] value;
@@ -293,6 +305,7 @@ module tb;
       group <= '0;
       near_ready <= 1'b0;
       far_wr_ready <= 1'b0;
+      late_drop_valid <= 1'b0;
       wbb_wr_en <= 1'b0;
       far_b_valid <= 1'b0;
       fwd_query_valid <= 1'b0;
@@ -318,6 +331,25 @@ module tb;
         check(grp_read[g] == (g_live[g] && g_read[g]), $sformatf("grp_read_o of group %0d", g));
         check(grp_live[g] == g_live[g] || (g_live[g] && g_seq[g] == seq_next - 1), $sformatf(
               "grp_live_o of group %0d", g));
+      end
+
+      // Drop the late failure that the engine takes at this edge
+      if (late_drop_valid) begin
+        int i;
+        i = find_record(late_record);
+        check(i >= 0 && !g_read[records[i].group], "late drop of a group that has read out");
+        if (i >= 0) begin
+          longint addr;
+          addr = line_addr(records[i].set, records[i].tag, late_line);
+          records[i].pending[late_line] = 1'b0;
+          for (int j = 0; j < line_tokens[addr].size(); j++) begin
+            if (line_tokens[addr][j] == records[i].token[late_line]) begin
+              line_tokens[addr].delete(j);
+              break;
+            end
+          end
+          late_drops++;
+        end
       end
 
       // Take the group
@@ -516,6 +548,57 @@ module tb;
         fwd_query_mask <= query.mask;
       end
 
+      // Fail a line of a group that waits behind an older group of its set, while no look-up
+      // of that line is in flight
+      late_drop_valid <= 1'b0;
+      if (gen_enable && $urandom_range(0, 99) < late_percent) begin
+        logic [GROUPS-1:0] turns;
+        int waiting[$];
+        waiting.delete();
+        turns = chain_turns();
+        foreach (records[i]) begin
+          if (g_live[records[i].group] && !g_read[records[i].group] &&
+              !turns[records[i].group] && records[i].pending != '0)
+            waiting.push_back(i);
+        end
+        if (waiting.size() > 0) begin
+          record_t record;
+          int lines[$];
+          logic [SB_ADDR_W-1:0] sb;
+          bit skip;
+          record = records[waiting[$urandom_range(0, waiting.size() - 1)]];
+          lines.delete();
+          for (int l = 0; l < LINES_USED; l++) if (record.pending[l]) lines.push_back(l);
+          late_record = record.id;
+          late_line = lines[$urandom_range(0, lines.size() - 1)];
+          sb = {TAG_W'(record.tag), SET_W'(record.set)};
+          skip = 1'b0;
+          foreach (queries[q]) begin
+            if (queries[q].sb == sb && queries[q].line == late_line) skip = 1'b1;
+          end
+
+          // A far read of a line that a started group still writes is forwarded and cannot
+          // fail, so leave such lines alone
+          foreach (records[i]) begin
+            if (records[i].set == record.set && records[i].tag == record.tag &&
+                records[i].pending[late_line] &&
+                (turns[records[i].group] || g_read[records[i].group]))
+              skip = 1'b1;
+          end
+          if (!skip) begin
+            foreach (records[i]) begin
+              if (records[i].id != record.id && records[i].set == record.set &&
+                  records[i].tag == record.tag && records[i].pending[late_line])
+                late_shared++;
+            end
+            late_drop_valid <= 1'b1;
+            late_drop_group <= GROUP_W'(record.group);
+            late_drop_sb <= sb;
+            late_drop_line <= LINE_W'(late_line);
+          end
+        end
+      end
+
       chain_go <= chain_turns();
     end
   end
@@ -556,6 +639,10 @@ module tb;
     check(writes_behind > 200, "lines read out behind an older write of the same line");
     check(hits > 500 && waits > 200 && nones > 500, "every look-up result seen");
     check(copies_done == hits, "every forward copied");
+    $display("  late failures: %0d dropped, %0d with the line also pending in another record",
+             late_drops, late_shared);
+    check(late_drops > 100, "late failures dropped");
+    check(late_shared > 50, "late failures whose line another record still writes");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "write-back engine test failed");
