@@ -5,8 +5,9 @@ Design Review
 The plan of the slice was reviewed before design work by reviewers who had only the
 requirements and the plan, and the revised plan was reviewed a second time in the same
 way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows D1
-to D5 come from the review of the two-step super-block miss decision. Rows M1 to M4 are faults in the implementation that the Murphi models and
-the tests found after both reviews. Each row gives the failing case, its severity, the fix
+to D5 come from the review of the two-step super-block miss decision. Rows M1 to M9 are
+faults that the Murphi models and the tests found after both reviews, in the
+implementation or, in M7 to M9, in a model. Each row gives the failing case, its severity, the fix
 in the design or the reason for none, and the test or run that covers it with its outcome.
 Tests are named by their testbench names, and the Murphi models run with ``make model``. A
 failing test that is marked listed is a known issue in ``known_failures.txt``. Later work
@@ -92,9 +93,9 @@ that changes the architecture is reviewed the same way and adds rows here.
        Slice Interface, section Errors. Every eviction, not only the repair, drops the
        write-back of a failed line that no full write replaced. The write-back engine
        looks up the failures of each victim when it takes a victim group, and a failure
-       that arrives later clears the line from every group that has not started its
-       read-out. A later miss that fetches the failed line again gives it defined data,
-       so evictions and the repair then write it back.
+       that arrives later clears the line from the first group that evicted the
+       super-block after the miss (M6). A later miss that fetches the failed line again
+       gives it defined data, so evictions and the repair then write it back.
      - ``err_far_read`` and ``r6_evict_failed`` pass. ``r6_evict_failed`` fails on the
        design without the drop, with line 7 written back once. The ``miss_engine`` unit
        test injects 3% far read errors and checks the records, repairs, failed-line
@@ -311,6 +312,60 @@ that changes the architecture is reviewed the same way and adds rows here.
        through the near port before the block miss in every round. With the fix taken
        out (mutant m36) the test stops on the ``a_near_kept`` assertion of the tag
        pipeline. ``pipe_retire_after_lookup`` covers the retirement without the reuse.
+   * - M6
+     - The far read of line 7 of ``S`` is still out when another decision evicts ``S``
+       and hands its victim group. A full write to line 7 is decided next and allocates
+       ``S`` again without a far read. The far read then fails. The failure record saw
+       the full write and did not pass the failure on to the group, so the eviction wrote
+       the old slot contents of line 7 to far memory ahead of the full write.
+     - Undefined data written to far memory
+     - The drop of a group depends only on decisions older than the group. Each MSHR
+       keeps the first victim group taken on its super-block since the allocation, with
+       the lines that a full write or a later miss had defined by then. A failure that
+       arrives later clears its line from that group only, unless the line was defined
+       before it. The write-back engine asserts that the group has not started its
+       read-out.
+     - The ``miss_engine`` unit test decides random full writes, takes random victim
+       groups and checks every late drop and its group against a model, including late
+       failures of lines fully written after their group.
+   * - M7
+     - A read misses super-block ``S`` and opens a placement. While the placement is in
+       flight, one more read of a footprint line of ``S`` arrives than the attach limit
+       (``HOLD_ENTRIES`` / 2) allows. The pipeline model let the placement wait for any
+       request of its footprint in stage 3, including the one over the limit, which
+       itself waited for the layout.
+     - Deadlock in the model
+     - The placement waits only for a request that can still attach. The slice already
+       works this way. ``plc_tag_attach`` raises ``s2_attach_o`` only below the limit,
+       a request over it waits in stage 2 for the layout, and the placement waits only
+       for an attached request in stage 3.
+     - Found by the pipeline model (Ordering Models). No slice test sends more than
+       ``HOLD_ENTRIES`` / 2 footprint requests during one placement.
+   * - M8
+     - A read of ``S1`` in set s opens a placement. A block miss in set t follows, and a
+       read of a footprint line of ``S1`` comes right behind it. In the two-set pipeline
+       model the block miss waited in stage 4 for the placement, the read waited in
+       stage 3 behind it, and the placement waited for the read as an attacher.
+     - Deadlock in the model
+     - The placement may finish when the attacher in stage 3 is behind another request.
+       The slice does not need it, because a structural decision waits for the placement
+       in stage 3. The attacher then stays in stage 2, and the placement waits only for
+       an attacher in stage 3.
+     - Found by the pipeline model with two sets (Ordering Models). Read from the RTL and
+       not simulated. No slice test sends a block miss of one set right ahead of an
+       attacher of a placement in another set.
+   * - M9
+     - The far read of line L of ``S`` fails, and an eviction of ``S`` drops L. A
+       partial write to L then misses, fetches L again without error and is answered
+       OKAY. The repair step of the first miss evicts the new residency. The reference
+       model dropped L there as well, and the acknowledged write was lost.
+     - Loss of an acknowledged write in the model
+     - The refetch gives L defined data, so the repair writes it back like any other
+       dirty line while hits on L are still answered SLVERR. The RTL already does this,
+       because a refetch clears the line from the drops of the older MSHR and its record.
+       The rule is stated in Porgy-LLC Slice Interface, section Far read errors.
+     - Found by the message model with the drop rule put in place of the stated one.
+       ``r6_refetch_dirty`` covers it in the slice.
 
 Known issues
 ============
@@ -324,10 +379,6 @@ The following cases stay open in the current design:
 * The ports show neither MSHR indices nor pipeline stages, so ``m5_reuse`` infers the
   MSHR reuse of M5 from the trace and the timing of the near reads. Without the fix it
   fails on an internal assertion, not on a port check.
-* A full write to a failed line that is decided after an early eviction of its
-  super-block, while the failed far read is still out, stops the drop for that eviction
-  (R6). The eviction then writes back the old slot contents of the line ahead of the
-  full write's own write-back. No test forces the case.
 * ``r6_refetch`` fetches a failed super-block again before its repair, but writes
   nothing to the failed line in the new residency. Whether such a line, once a partial
   write made it dirty, is written back before the repair is not stated in the Slice
