@@ -325,9 +325,13 @@ that changes the architecture is reviewed the same way and adds rows here.
        arrives later clears its line from that group only, unless the line was defined
        before it. The write-back engine asserts that the group has not started its
        read-out.
-     - The ``miss_engine`` unit test decides random full writes, takes random victim
-       groups and checks every late drop and its group against a model, including late
-       failures of lines fully written after their group.
+     - ``r6_evict_full_write`` passes on seeds 1 (default) and 2 (``PLC_SETS=64``), with
+       line 7 written back once. The ``miss_engine`` unit test decides random full
+       writes, takes random victim groups and checks every late drop and its group
+       against a model. It fails on a copy that decides the drop from the full writes at
+       the time of the failure. The ``wb_engine`` unit test names one waiting group per
+       late failure while other records still write the line, and it fails on a copy
+       that clears the line from every waiting group.
    * - M7
      - A read misses super-block ``S`` and opens a placement. While the placement is in
        flight, one more read of a footprint line of ``S`` arrives than the attach limit
@@ -365,7 +369,7 @@ that changes the architecture is reviewed the same way and adds rows here.
        because a refetch clears the line from the drops of the older MSHR and its record.
        The rule is stated in Porgy-LLC Slice Interface, section Far read errors.
      - Found by the message model with the drop rule put in place of the stated one.
-       ``r6_refetch_dirty`` covers it in the slice.
+       ``r6_refetch_dirty`` passes on seeds 1 (default) and 2 (``PLC_SETS=64``).
 
 Known issues
 ============
