@@ -5,9 +5,9 @@ Design Review
 The plan of the slice was reviewed before design work by reviewers who had only the
 requirements and the plan, and the revised plan was reviewed a second time in the same
 way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows D1
-to D5 come from the review of the two-step super-block miss decision. Rows M1 to M9 are
+to D5 come from the review of the two-step super-block miss decision. Rows M1 to M10 are
 faults that the Murphi models and the tests found after both reviews, in the
-implementation or, in M7 to M9, in a model. Each row gives the failing case, its severity, the fix
+implementation or, in M7 to M10, in a model. Each row gives the failing case, its severity, the fix
 in the design or the reason for none, and the test or run that covers it with its outcome.
 Tests are named by their testbench names, and the Murphi models run with ``make model``. A
 failing test that is marked listed is a known issue in ``known_failures.txt``. Later work
@@ -370,6 +370,19 @@ that changes the architecture is reviewed the same way and adds rows here.
        The rule is stated in Porgy-LLC Slice Interface, section Far read errors.
      - Found by the message model with the drop rule put in place of the stated one.
        ``r6_refetch_dirty`` passes on seeds 1 (default) and 2 (``PLC_SETS=64``).
+   * - M10
+     - A read of ``S1`` in set s opens a placement and reserves an update record. A hit
+       in set t crosses an early-update threshold and fills the update queue behind that
+       record. A read of a footprint line of ``S1`` then needs room in the queue to
+       attach. The pipeline model filled the reserved record only with the layout write,
+       so the queue, the attacher and the placement waited for each other.
+     - Deadlock in the model
+     - The reserved record is filled before the layout is written. The slice already
+       does this, because ``plc_tag_place`` fills it one cycle after the layout is built,
+       whether or not the placement can finish.
+     - Found by the pipeline model with two sets (Ordering Models). Read from the RTL and
+       not simulated. No slice test fills the update queue while an attacher waits on a
+       placement.
 
 Known issues
 ============
