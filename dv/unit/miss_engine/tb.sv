@@ -1140,6 +1140,7 @@ module tb;
           int unsigned k;
           int unsigned lines[$];
           k = $urandom_range(known.size() - 1);
+          lines.delete();
           full_line.sb = known[k];
           full_line.line = LINE_W'($urandom_range(SB_LINES - 1));
           for (int unsigned j = 0; j < SB_LINES; j++) if (known_lines[k][j]) lines.push_back(j);
