@@ -171,13 +171,6 @@ and a far latency of 150 cycles.
 - Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
-- A full write to a failed line that is decided after an early eviction of its
-  super-block, while the failed far read is still out, lets that eviction write back the
-  old slot contents of the line (Design Review, row R6). `r6_evict_full_write` (listed)
-  holds the failing far read in the far memory model to force the case, and it fails on
-  every run of the regression: line 7 reaches far memory twice, first from the early
-  eviction with data other than the full write, and `WRITEBACKS` reads one more than the
-  model.
 - `flush_traffic` checks only that some requests are accepted during a maintenance walk,
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
