@@ -8,6 +8,12 @@ VERILATOR ?= verilator
 SLANG   ?= slang
 YOSYS   ?= yosys
 
+# Cache the C++ compiles of the Verilator builds under BUILD
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+
 TOP_F   := rtl/plc_slice.f
 VL_WAIVE := rtl/lint/verilator.vlt
 
@@ -19,7 +25,7 @@ DEFS_sb32    := +define+PLC_SB_LINES=32
 DEFS_small   := +define+PLC_SETS=64 +define+PLC_TAGS=16 +define+PLC_SB_LINES=32
 SLANG_DEFS = $(subst +define+,-D,$(DEFS_$(1)))
 
-.PHONY: all regs lint lint-regs lint-verilator lint-slang test test-unit test-top test-ref elab model mutants formal synth clean
+.PHONY: all regs lint lint-regs lint-verilator lint-slang test test-unit test-top test-ref coverage elab model mutants formal synth clean
 
 all: lint test elab
 
@@ -59,6 +65,10 @@ test-top:
 
 test-ref:
 	@bash dv/scripts/run_tests.sh ref
+
+# Line, branch and cover point coverage of the RTL over the tests
+coverage:
+	@bash dv/coverage/run.sh
 
 # Structural checks of the simulation and synthesis views in Yosys
 # The synthesis view reads the RAM macros from the ASAP7 platform in FLOW_HOME.

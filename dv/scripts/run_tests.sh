@@ -7,10 +7,33 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 build=${BUILD:-build}
 jobs=${JOBS:-2}
+par=${PAR:-2}
+list=${REGRESSION:-dv/tests/cases/regression.txt}
+top_files=${TOP_FILES:-dv/tb/tb.f}
+units=${UNITS:-dv/unit/*/}
 logs=$build/logs
-mkdir -p "$logs"
-
+coverage=$build/coverage
 known_file=dv/tests/cases/known_failures.txt
+
+# Instrument every build for coverage, unless COVERAGE=0
+vflags=(--binary --assert --timing -Wno-fatal -CFLAGS -O1)
+if [ "${COVERAGE:-1}" != 0 ]; then
+  vflags+=(--coverage-line --coverage-user)
+fi
+
+# Print a digest of everything that decides the test and coverage results
+fingerprint() {
+  {
+    echo "${vflags[*]} $list $top_files $units"
+    find rtl dv -type f ! -name '*.pyc' -print0 | sort -z | xargs -0 sha1sum
+  } | sha1sum | cut -d ' ' -f 1
+}
+if [ "$mode" = "--fingerprint" ]; then
+  fingerprint
+  exit 0
+fi
+
+mkdir -p "$logs" "$coverage/data"
 passed=0
 failed=0
 known=0
@@ -39,21 +62,10 @@ record() {
   fi
 }
 
-# Build one Verilator binary, or record a build failure
-build_bin() {
-  local name=$1 top=$2 dir=$3
-  shift 3
-  echo "build: $name"
-  mkdir -p "$dir"
-  if ! verilator --binary --assert --timing -Wno-fatal -j "$jobs" -CFLAGS -O1 \
-      "$@" --top-module "$top" -Mdir "$dir" > "$logs/build_$name.log" 2>&1; then
-    echo "FAIL  build_$name (see $logs/build_$name.log)"
-    tail -n 15 "$logs/build_$name.log" | sed 's/^/      /'
-    failed=$((failed + 1))
-    failures+=("build_$name")
-    return 1
-  fi
-  return 0
+fail() {
+  echo "FAIL  $1"
+  failed=$((failed + 1))
+  failures+=("${1%% *}")
 }
 
 # Build and run one program against the reference model
@@ -67,106 +79,143 @@ run_c() {
     "$build/ref/$name" > "$logs/$name.log" 2>&1
     record "$name" $? "$logs/$name.log"
   else
-    echo "FAIL  build_$name (see $logs/build_$name.log)"
-    failed=$((failed + 1))
-    failures+=("build_$name")
+    fail "build_$name (see $logs/build_$name.log)"
   fi
 }
 
-# Reference model self-test and hole-slot study
 run_ref() {
   run_c refmodel dv/refmodel/test_ref.c
   run_c holes dv/refmodel/holes.c
 }
 
-# Unit testbenches, one folder each
-run_unit() {
+# Job lists for the verilated tests: builds, then runs that wait for their build
+build_names=()
+build_tops=()
+build_args=()
+run_names=()
+run_keys=()
+run_builds=()
+run_logs=()
+run_cmds=()
+
+add_build() {
+  build_names+=("$1")
+  build_tops+=("$2")
+  build_args+=("$3")
+}
+
+add_run() {
+  local name=$1 key=$2 build_name=$3 log=$4 binary=$5 args=$6 data=$7
+  run_names+=("$name")
+  run_keys+=("$key")
+  run_builds+=("$build_name")
+  run_logs+=("$log")
+  run_cmds+=("$binary $args +verilator+coverage+file+$data > $log 2>&1")
+  echo "$data" >> "$coverage/expected.txt"
+}
+
+# Queue the unit testbenches, one folder each
+queue_unit() {
   local dir name
-  for dir in dv/unit/*/; do
+  for dir in $units; do
     name=unit_$(basename "$dir")
-    [ -f "$dir/files.f" ] || { echo "FAIL  $name (no files.f)"; failed=$((failed + 1)); failures+=("$name"); continue; }
-    if build_bin "$name" tb "$build/unit/$name" -f "$dir/files.f"; then
-      echo "run:   $name"
-      "$build/unit/$name/Vtb" > "$logs/$name.log" 2>&1
-      record "$name" $? "$logs/$name.log"
-    fi
+    [ -f "$dir/files.f" ] || { fail "$name (no files.f)"; continue; }
+    add_build "$name" tb "-f $dir/files.f"
+    add_run "$name" "$name" "$name" "$logs/$name.log" "$build/$name/Vtb" "" "$coverage/data/$name.dat"
   done
 }
 
-# Top-level regression list: test seed defines run-arguments ("-" for none)
-run_top() {
-  local list=${REGRESSION:-dv/tests/cases/regression.txt}
-  [ -f "$list" ] || { echo "FAIL  top (no $list)"; failed=$((failed + 1)); failures+=("top"); return; }
-  local par=${PAR:-2} test seed defs args tag i n=0 runs=0
-  local -a tags tag_defs run_test run_seed run_defs run_args run_tag names keys cmds logfiles
-  local -A known_tag broken
-
-  # Read the list and collect the geometries
+# Queue the top-level regression: test seed defines run-arguments ("-" for none)
+queue_top() {
+  [ -f "$list" ] || { fail "top (no $list)"; return; }
+  local test seed defs args tag
+  local -A seen
   while read -r test seed defs args; do
-    case "$test" in ''|'#'*) continue ;; esac
+    case "$test" in '' | '#'*) continue ;; esac
     [ "$defs" = "-" ] && defs=""
     [ "$args" = "-" ] && args=""
     tag=$(echo "top $defs" | tr -c 'A-Za-z0-9\n' '_' | sed 's/__*/_/g; s/_$//')
-    if [ -z "${known_tag[$tag]:-}" ]; then
-      known_tag[$tag]=1
-      tags+=("$tag")
-      tag_defs+=("$defs")
+    if [ -z "${seen[$tag]:-}" ]; then
+      seen[$tag]=1
+      add_build "$tag" tb_top "-f $top_files $defs"
     fi
-    run_test[runs]=$test
-    run_seed[runs]=$seed
-    run_defs[runs]=$defs
-    run_args[runs]=$args
-    run_tag[runs]=$tag
-    runs=$((runs + 1))
+    add_run "$test seed $seed ${defs:-default}" "$test:$seed" "$tag" \
+      "$logs/${test}_${seed}_$tag.log" "$build/$tag/Vtb_top" "+test=$test +seed=$seed $args" \
+      "$coverage/data/${test}_${seed}_$tag.dat"
   done < "$list"
+}
 
-  # Build every geometry, sharing the cores between the builds that run together
-  local build_jobs=$(((jobs + par - 1) / par))
-  echo "build: ${#tags[@]} top-level geometries, $par at a time"
-  for ((i = 0; i < ${#tags[@]}; i++)); do
-    mkdir -p "$build/${tags[i]}"
-    printf '%s\0' "verilator --binary --assert --timing -Wno-fatal -j $build_jobs -CFLAGS -O1 \
-      -f dv/tb/tb.f ${tag_defs[i]} --top-module tb_top -Mdir $build/${tags[i]} \
-      > $logs/build_${tags[i]}.log 2>&1; echo \$? > $logs/build_${tags[i]}.rc"
-  done | xargs -0 -P "$par" -I{} bash -c '{}'
-  for tag in "${tags[@]}"; do
-    if [ "$(cat "$logs/build_$tag.rc" 2>/dev/null || echo 1)" != 0 ]; then
-      echo "FAIL  build_$tag (see $logs/build_$tag.log)"
-      tail -n 15 "$logs/build_$tag.log" | sed 's/^/      /'
-      failed=$((failed + 1))
-      failures+=("build_$tag")
-      broken[$tag]=1
+# Run every queued build and run through make, so that a run starts as soon as its build is done
+run_jobs() {
+  local count=${#build_names[@]} build_jobs i mk=$build/jobs/tests.mk
+  [ "$count" -gt 0 ] || return
+  build_jobs=$(((jobs + par - 1) / par))
+  rm -rf "$build/jobs"
+  mkdir -p "$build/jobs"
+  echo "all:" > "$mk"
+
+  # Write one script per build
+  for ((i = 0; i < count; i++)); do
+    rm -f "$logs/build_${build_names[i]}.rc"
+    cat > "$build/jobs/build_${build_names[i]}.sh" << EOF
+echo "build: ${build_names[i]}"
+mkdir -p $build/${build_names[i]}
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL verilator ${vflags[*]} -j $build_jobs ${build_args[i]} --top-module ${build_tops[i]} \\
+  -Mdir $build/${build_names[i]} > $logs/build_${build_names[i]}.log 2>&1
+echo \$? > $logs/build_${build_names[i]}.rc
+[ "\$(cat $logs/build_${build_names[i]}.rc)" = 0 ]
+EOF
+    printf 'build_%s:\n\t@bash %s\n' "${build_names[i]}" "$build/jobs/build_${build_names[i]}.sh" >> "$mk"
+  done
+
+  # Write one script per run, after its build
+  for ((i = 0; i < ${#run_names[@]}; i++)); do
+    rm -f "${run_logs[i]}.rc"
+    cat > "$build/jobs/run_$i.sh" << EOF
+echo "run:   ${run_names[i]}"
+${run_cmds[i]}
+echo \$? > ${run_logs[i]}.rc
+EOF
+    printf 'run_%s: build_%s\n\t@bash %s\n' "$i" "${run_builds[i]}" "$build/jobs/run_$i.sh" >> "$mk"
+    printf 'all: run_%s\n' "$i" >> "$mk"
+  done
+
+  echo "tests: $count builds and ${#run_names[@]} runs, $par at a time, $build_jobs compile jobs a build"
+  make -k -s -f "$mk" -j "$par" all 2> "$logs/jobs.log"
+
+  # Report the builds, then the runs in list order
+  for ((i = 0; i < count; i++)); do
+    if [ "$(cat "$logs/build_${build_names[i]}.rc" 2> /dev/null || echo 1)" != 0 ]; then
+      fail "build_${build_names[i]} (see $logs/build_${build_names[i]}.log)"
+      tail -n 15 "$logs/build_${build_names[i]}.log" | sed 's/^/      /'
     fi
   done
-
-  # Queue the runs of every geometry that built
-  for ((i = 0; i < runs; i++)); do
-    tag=${run_tag[i]}
-    [ -n "${broken[$tag]:-}" ] && continue
-    names[n]="${run_test[i]} seed ${run_seed[i]} ${run_defs[i]:-default}"
-    keys[n]=${run_test[i]}:${run_seed[i]}
-    logfiles[n]=$logs/${run_test[i]}_${run_seed[i]}_$tag.log
-    cmds[n]="$build/$tag/Vtb_top +test=${run_test[i]} +seed=${run_seed[i]} ${run_args[i]} > ${logfiles[n]} 2>&1; echo \$? > ${logfiles[n]}.rc"
-    n=$((n + 1))
-  done
-
-  # Run the tests in parallel, then report them in list order
-  echo "run:   $n top-level tests, $par at a time"
-  for ((i = 0; i < n; i++)); do printf '%s\0' "${cmds[i]}"; done |
-    xargs -0 -P "$par" -I{} bash -c '{}'
-  for ((i = 0; i < n; i++)); do
-    record "${names[i]}" "$(cat "${logfiles[i]}.rc" 2>/dev/null || echo 1)" "${logfiles[i]}" "${keys[i]}"
+  for ((i = 0; i < ${#run_names[@]}; i++)); do
+    [ -f "${run_logs[i]}.rc" ] || continue
+    record "${run_names[i]}" "$(cat "${run_logs[i]}.rc")" "${run_logs[i]}" "${run_keys[i]}"
   done
 }
 
+# Clear the coverage data of the parts that run now
+start=$SECONDS
+: > "$coverage/expected.txt"
+rm -f "$coverage/stamp"
 case "$mode" in
   ref) run_ref ;;
-  unit) run_unit ;;
-  top) run_top ;;
-  all) run_ref; run_unit; run_top ;;
-  *) echo "usage: $0 all|ref|unit|top"; exit 2 ;;
+  unit) rm -f "$coverage"/data/unit_*.dat; queue_unit; run_jobs ;;
+  top) find "$coverage/data" -name '*.dat' ! -name 'unit_*' -delete; queue_top; run_jobs ;;
+  all)
+    rm -f "$coverage"/data/*.dat
+    run_ref
+    queue_top
+    queue_unit
+    run_jobs
+    fingerprint > "$coverage/stamp"
+    ;;
+  *) echo "usage: $0 all|ref|unit|top|--fingerprint"; exit 2 ;;
 esac
 
+echo "tests: $((SECONDS - start)) s"
 echo "known issues (failing, listed): $known"
 [ ${#failures[@]} -eq 0 ] || echo "failing: ${failures[*]}"
 echo "$passed passed, $failed failed"
