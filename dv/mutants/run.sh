@@ -58,31 +58,28 @@ test_setup() {
   clock=$(grep -oP '#\d+\s+\K\w+(?=\s*=\s*[!~])' "$source" | head -n 1)
 }
 
-# Copy the RTL into a scratch folder and build one test against the copy
+# Copy the RTL into a scratch folder and build one test against the copy. The build runs
+# inside the folder on relative paths, with dv/ linked back to the tree, so that every copy
+# generates the same C++ apart from the mutated line and the compiler cache can serve it.
 build_copy() {
-  local dir=$1 test=$2 list
+  local dir=$1 test=$2
   rm -rf "$dir"
   mkdir -p "$dir"
   test_setup "$test" || return 1
   cp -r rtl "$dir/rtl"
-  cp "$files" "$dir/files.f"
-
-  # Point every file list at the copy
-  for list in $(find "$dir/rtl" -name '*.f') "$dir/files.f"; do
-    sed -i -E "s#(^|[+ ])rtl/#\1$dir/rtl/#g; s#(^|[+ ])dv/#\1$root/dv/#g" "$list"
-  done
+  ln -s "$root/dv" "$dir/dv"
   echo "bind $top mutant_watchdog u_mutant_watchdog (.clk_i($clock));" > "$dir/bind.sv"
   if [ -n "${mutated:-}" ]; then
     apply_fault "$dir" || return 2
   fi
 
-  verilator --binary --assert --timing -Wno-fatal -j 1 -CFLAGS -O1 -f "$dir/files.f" \
-    dv/mutants/mutant_watchdog.sv "$dir/bind.sv" --top-module "$top" -Mdir "$dir/obj" \
-    > "$dir/build.log" 2>&1 || return 3
+  (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL verilator --binary --assert --timing \
+    -Wno-fatal -j 1 -CFLAGS -O1 -f "$files" dv/mutants/mutant_watchdog.sv bind.sv \
+    --top-module "$top" -Mdir obj > build.log 2>&1) || return 3
 
   # Make sure the build read the copy and nothing from rtl/
-  if grep -q "$root/rtl/" "$dir/obj/V${top}__ver.d" ||
-    { [ -n "${mutated:-}" ] && ! grep -q "$dir/$mutated" "$dir/obj/V${top}__ver.d"; }; then
+  if [ -L "$dir/rtl" ] || grep -q "$root/rtl/" "$dir/obj/V${top}__ver.d" ||
+    { [ -n "${mutated:-}" ] && ! grep -qE "(^| )$mutated( |$)" "$dir/obj/V${top}__ver.d"; }; then
     echo "build did not use the mutated copy" >> "$dir/build.log"
     return 3
   fi
