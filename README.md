@@ -69,8 +69,8 @@ guides. All of them are in `doc/`.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and, for the models,
-rumur (Debian package `rumur`). `make elab` and `make synth` also need
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache and, for the
+models, rumur (Debian package `rumur`). `make elab` and `make synth` also need
 OpenROAD-flow-scripts in `FLOW_HOME`, for the ASAP7 RAM macro libraries. Run every target
 from the repository root. Build output goes to `build/`, or to the folder you give in
 `BUILD`.
@@ -79,20 +79,57 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | --- | --- |
 | `make lint` | Checks the generated register files, then Verilator `-Wall` and slang on the default, `tags16`, `sb32` and `small` builds |
 | `make elab` | Yosys reads the simulation and synthesis views of the whole design and checks for latches, loops and bad drivers |
-| `make test` | Reference model self-test, unit testbenches and the top-level regression |
+| `make test` | Reference model self-test, unit testbenches and the top-level regression, built for coverage |
+| `make coverage` | Line, branch and cover point coverage of `rtl/` over the unit testbenches and the top-level regression |
 | `make regs` | Regenerates the register header, the constant package and the register table from `sw/plc_regs.csv` |
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make formal` and
-`make mutants` in that order. `make test-ref`, `make test-unit` and `make test-top` run one
-part of the tests. The top-level regression list is `dv/tests/cases/regression.txt`, and
-the tests that are expected to fail are listed with their reason in
-`dv/tests/cases/known_failures.txt`. A listed failure is reported as `KNOWN` and does not
-fail the run. To choose a geometry, pass the defines to the tools (for example
-`+define+PLC_SETS=64`).
+`make test-ref`, `make test-unit` and `make test-top` run one part of the tests. The
+top-level regression list is `dv/tests/cases/regression.txt`, and the tests that are
+expected to fail are listed with their reason in `dv/tests/cases/known_failures.txt`. A
+listed failure is reported as `KNOWN` and does not fail the run. To choose a geometry, pass
+the defines to the tools (for example `+define+PLC_SETS=64`). The builds and runs of
+`make test` are scheduled together, `PAR` at a time, so the tests of a geometry start as
+soon as its build is done. The C++ compiles go through ccache, with the cache in
+`build/ccache`.
+
+### Coverage
+
+Every Verilator build of `make test` is instrumented for line, branch and user coverage
+(`COVERAGE=0` turns this off), and each run writes its own data file under
+`build/coverage/data/`. `make coverage` merges the files with `verilator_coverage` and
+prints the figures of each `rtl/` folder and of the whole RTL, then the count of every
+cover point named `cp_*`. When no file under `rtl/` or `dv/` has changed since the last
+`make test`, it reuses that run's data. Otherwise it runs the tests first.
+
+A line is covered when every line point that spans it was hit, as in the annotated
+sources. The branches are Verilator's branch points, which are both arms of each `if` and
+`?:`. Case items count as line points. The target must reach 90% of lines and 90% of
+branches of `rtl/`, and it fails when:
+
+- a run left no data file, or a line of the data cannot be parsed,
+- lines or branches of `rtl/` are below 90%,
+- a `cp_*` cover point has a count of 0, or the data holds none,
+- an entry of `dv/coverage/exclusions.txt` has no reason or matches no point.
+
+Every exclusion is listed with its reason in `dv/coverage/exclusions.txt`, and nothing else
+is excluded. You can read the annotated sources in `build/coverage/annotated/`, the
+uncovered lines and branches in `build/coverage/uncovered.txt` and an lcov file in
+`build/coverage/merged.info`.
+
+### CI
+
+CI runs `.ci/run`. It installs the Debian packages it uses, starts `make formal` in the
+background and then calls `make lint`, `make elab`, `make test`, `make coverage` and
+`make mutants`. The proofs are started first because they take longest and share no build
+with the other stages. Every stage runs even when an earlier one failed, and each prints
+its wall and CPU time. The run takes `JOBS`, `PAR` and `FORMAL_JOBS` from the environment
+and otherwise sizes them to the machine. The mutant builds run inside their own copy of
+`rtl/` on relative paths, so ccache serves every generated file that the mutated line does
+not change.
 
 ## Repository layout
 
@@ -200,5 +237,4 @@ and a far latency of 150 cycles.
   non-overlap of a placement by expansion under LRU_EXPAND and the MAX_MIN protection
   bound. Their stage contracts did not close within the time limit and are checked without
   cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
-- The `coverage` and `pnr` targets are not built, so the cover points of the test plan
-  are not measured and no layout has been run.
+- The `pnr` target is not built, so no layout has been run.
