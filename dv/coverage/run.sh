@@ -20,7 +20,8 @@ else
   bash dv/scripts/run_tests.sh all || echo "coverage: some tests failed, see above"
 fi
 
-# Check that every run left its data file
+# Check that every passing run left its data file. Failing runs are not counted, and only
+# the listed known failures may be among them.
 expected=$coverage/expected.txt
 [ -s "$expected" ] || { echo "coverage: no run list in $expected"; echo "0 passed, 1 failed"; exit 1; }
 missing=0
@@ -30,6 +31,14 @@ while read -r data; do
     missing=$((missing + 1))
   fi
 done < "$expected"
+while read -r result name; do
+  if [ "$result" = known ]; then
+    echo "coverage: not counted, listed known failure: $name"
+  else
+    echo "FAIL  not counted, failing run: $name"
+    missing=$((missing + 1))
+  fi
+done < "$coverage/not_counted.txt"
 [ "$missing" -eq 0 ] || { echo "0 passed, $missing failed"; exit 1; }
 
 # Merge the runs, then annotate the sources for reading

@@ -25,7 +25,7 @@ fi
 fingerprint() {
   {
     echo "${vflags[*]} $list $top_files $units"
-    find rtl dv -type f ! -name '*.pyc' -print0 | sort -z | xargs -0 sha1sum
+    find rtl dv "$list" "$top_files" -type f ! -name '*.pyc' -print0 | sort -z | xargs -0 sha1sum
   } | sha1sum | cut -d ' ' -f 1
 }
 if [ "$mode" = "--fingerprint" ]; then
@@ -51,14 +51,17 @@ record() {
   if [ "$status" -eq 0 ] && grep -qE '^[A-Za-z]*:? ?[0-9]+ passed, 0 failed' "$log"; then
     echo "PASS  $name"
     passed=$((passed + 1))
+    result=pass
   elif is_known "$key"; then
     echo "KNOWN $name (listed known issue, see $log)"
     known=$((known + 1))
+    result=known
   else
     echo "FAIL  $name (see $log)"
     tail -n 5 "$log" | sed 's/^/      /'
     failed=$((failed + 1))
     failures+=("$name")
+    result=fail
   fi
 }
 
@@ -97,6 +100,7 @@ run_keys=()
 run_builds=()
 run_logs=()
 run_cmds=()
+run_data=()
 
 add_build() {
   build_names+=("$1")
@@ -111,7 +115,7 @@ add_run() {
   run_builds+=("$build_name")
   run_logs+=("$log")
   run_cmds+=("$binary $args +verilator+coverage+file+$data > $log 2>&1")
-  echo "$data" >> "$coverage/expected.txt"
+  run_data+=("$data")
 }
 
 # Queue the unit testbenches, one folder each
@@ -190,15 +194,25 @@ EOF
       tail -n 15 "$logs/build_${build_names[i]}.log" | sed 's/^/      /'
     fi
   done
+  # Count coverage from passing runs only, because a run that ends in $fatal writes no data
   for ((i = 0; i < ${#run_names[@]}; i++)); do
-    [ -f "${run_logs[i]}.rc" ] || continue
-    record "${run_names[i]}" "$(cat "${run_logs[i]}.rc")" "${run_logs[i]}" "${run_keys[i]}"
+    if [ -f "${run_logs[i]}.rc" ]; then
+      record "${run_names[i]}" "$(cat "${run_logs[i]}.rc")" "${run_logs[i]}" "${run_keys[i]}"
+    else
+      result=fail
+    fi
+    if [ "$result" = pass ]; then
+      echo "${run_data[i]}" >> "$coverage/expected.txt"
+    else
+      echo "$result ${run_names[i]}" >> "$coverage/not_counted.txt"
+    fi
   done
 }
 
 # Clear the coverage data of the parts that run now
 start=$SECONDS
 : > "$coverage/expected.txt"
+: > "$coverage/not_counted.txt"
 rm -f "$coverage/stamp"
 case "$mode" in
   ref) run_ref ;;

@@ -102,7 +102,8 @@ Every Verilator build of `make test` is instrumented for line, branch and user c
 (`COVERAGE=0` turns this off), and each run writes its own data file under
 `build/coverage/data/`. `make coverage` merges the files with `verilator_coverage` and
 prints the figures of each `rtl/` folder and of the whole RTL, then the count of every
-cover point named `cp_*`. When no file under `rtl/` or `dv/` has changed since the last
+cover point named `cp_*`. Only passing runs are counted, because a run that ends in
+`$fatal` writes no data, and the listed known failures are named as not counted. When no file under `rtl/` or `dv/` has changed since the last
 `make test`, it reuses that run's data. Otherwise it runs the tests first.
 
 A line is covered when every line point that spans it was hit, as in the annotated
@@ -110,7 +111,8 @@ sources. The branches are Verilator's branch points, which are both arms of each
 `?:`. Case items count as line points. The target must reach 90% of lines and 90% of
 branches of `rtl/`, and it fails when:
 
-- a run left no data file, or a line of the data cannot be parsed,
+- a passing run left no data file, or a line of the data cannot be parsed,
+- a run failed that is not a listed known failure,
 - lines or branches of `rtl/` are below 90%,
 - a `cp_*` cover point has a count of 0, or the data holds none,
 - an entry of `dv/coverage/exclusions.txt` has no reason or matches no point.
