@@ -175,6 +175,8 @@ and a far latency of 150 cycles.
 | Worst paths, whole slice | None stated | The tag pipeline's CAM query through the stage 2 attach decision and the predictor look-up enable into the predictor's forward register, -341.9 ps, 69 logic levels. Every failing endpoint is in `plc_predictor`. The read order of `plc_resp_sched` now has +84.7 ps | `make synth` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
+| Line coverage of `rtl/` | At least 90% | 99.1% (1,541 of 1,555 lines) on the 56 passing default-geometry runs alone, without the unit testbenches | `dv/coverage/report.py` on those runs, not `make coverage` to the end |
+| Branch coverage of `rtl/` | At least 90% | 99.0% (1,226 of 1,238 branches) on the same runs | As above |
 
 ## Known issues
 
@@ -240,3 +242,10 @@ and a far latency of 150 cycles.
   bound. Their stage contracts did not close within the time limit and are checked without
   cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
 - The `pnr` target is not built, so no layout has been run.
+- `make coverage` fails, and with it CI, because no `cp_*` cover point is in the build yet.
+  The cover points of Porgy-LLC Test Plan, section Cover points, are to be bound into the
+  slice from files listed in `dv/tb/tb.f`. The line and branch figures come from the 56
+  passing default-geometry runs of the regression, merged by hand with the same report
+  script, because the whole `make coverage` did not finish on the shared machine. They
+  are a lower bound for the whole regression. The three listed known failures end in
+  `$fatal`, write no coverage data and are not counted.
