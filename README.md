@@ -107,7 +107,8 @@ cover point named `cp_*`. Only passing runs are counted, because a run that ends
 `make test`, it reuses that run's data. Otherwise it runs the tests first.
 
 A line is covered when every line point that spans it was hit, as in the annotated
-sources. The branches are Verilator's branch points, which are both arms of each `if` and
+sources. Verilator places line points only in procedural code, so continuous assignments
+are not counted. The branches are Verilator's branch points, which are both arms of each `if` and
 `?:`. Case items count as line points. The target must reach 90% of lines and 90% of
 branches of `rtl/`, and it fails when:
 
