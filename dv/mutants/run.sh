@@ -59,8 +59,8 @@ test_setup() {
 }
 
 # Copy the RTL into a scratch folder and build one test against the copy. The build runs
-# inside the folder on relative paths, with dv/ linked back to the tree, so that every copy
-# generates the same C++ apart from the mutated line and the compiler cache can serve it.
+# inside the folder on relative paths, with dv/ linked back to the tree, so that two
+# unmutated copies generate the same C++ and the second one is served by ccache.
 build_copy() {
   local dir=$1 test=$2
   rm -rf "$dir"

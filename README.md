@@ -131,8 +131,9 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 with the other stages. Every stage runs even when an earlier one failed, and each prints
 its wall and CPU time. The run takes `JOBS`, `PAR` and `FORMAL_JOBS` from the environment
 and otherwise sizes them to the machine. The mutant builds run inside their own copy of
-`rtl/` on relative paths, so ccache serves every generated file that the mutated line does
-not change.
+`rtl/` on relative paths, so the repeated baseline builds of tests that share a testbench
+and geometry are served from ccache. A mutated build gains little from the cache, because
+the mutated line changes nearly every generated file (205 of 210 files missed for m20).
 
 ## Repository layout
 
