@@ -69,8 +69,8 @@ guides. All of them are in `doc/`.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and, for the models,
-rumur (Debian package `rumur`). `make elab` and `make synth` also need
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache and, for the
+models, rumur (Debian package `rumur`). `make elab` and `make synth` also need
 OpenROAD-flow-scripts in `FLOW_HOME`, for the ASAP7 RAM macro libraries. Run every target
 from the repository root. Build output goes to `build/`, or to the folder you give in
 `BUILD`.
@@ -79,20 +79,61 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | --- | --- |
 | `make lint` | Checks the generated register files, then Verilator `-Wall` and slang on the default, `tags16`, `sb32` and `small` builds |
 | `make elab` | Yosys reads the simulation and synthesis views of the whole design and checks for latches, loops and bad drivers |
-| `make test` | Reference model self-test, unit testbenches and the top-level regression |
+| `make test` | Reference model self-test, unit testbenches and the top-level regression, built for coverage |
+| `make coverage` | Line, branch and cover point coverage of `rtl/` over the unit testbenches and the top-level regression |
 | `make regs` | Regenerates the register header, the constant package and the register table from `sw/plc_regs.csv` |
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, slow-corner timing and a table of cells, flip-flops, macros and worst slack per unit, outside CI |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make formal` and
-`make mutants` in that order. `make test-ref`, `make test-unit` and `make test-top` run one
-part of the tests. The top-level regression list is `dv/tests/cases/regression.txt`, and
-the tests that are expected to fail are listed with their reason in
-`dv/tests/cases/known_failures.txt`. A listed failure is reported as `KNOWN` and does not
-fail the run. To choose a geometry, pass the defines to the tools (for example
-`+define+PLC_SETS=64`).
+`make test-ref`, `make test-unit` and `make test-top` run one part of the tests. The
+top-level regression list is `dv/tests/cases/regression.txt`, and the tests that are
+expected to fail are listed with their reason in `dv/tests/cases/known_failures.txt`. A
+listed failure is reported as `KNOWN` and does not fail the run. To choose a geometry, pass
+the defines to the tools (for example `+define+PLC_SETS=64`). The builds and runs of
+`make test` are scheduled together, `PAR` at a time, so the tests of a geometry start as
+soon as its build is done. The C++ compiles go through ccache, with the cache in
+`build/ccache`.
+
+### Coverage
+
+Every Verilator build of `make test` is instrumented for line, branch and user coverage
+(`COVERAGE=0` turns this off), and each run writes its own data file under
+`build/coverage/data/`. `make coverage` merges the files with `verilator_coverage` and
+prints the figures of each `rtl/` folder and of the whole RTL, then the count of every
+cover point named `cp_*`. Only passing runs are counted, because a run that ends in
+`$fatal` writes no data, and the listed known failures are named as not counted. When no file under `rtl/` or `dv/` has changed since the last
+`make test`, it reuses that run's data. Otherwise it runs the tests first.
+
+A line is covered when every line point that spans it was hit, as in the annotated
+sources. Verilator places line points only in procedural code, so continuous assignments
+are not counted. The branches are Verilator's branch points, which are both arms of each `if` and
+`?:`. Case items count as line points. The target must reach 90% of lines and 90% of
+branches of `rtl/`, and it fails when:
+
+- a passing run left no data file, or a line of the data cannot be parsed,
+- a run failed that is not a listed known failure,
+- lines or branches of `rtl/` are below 90%,
+- a `cp_*` cover point has a count of 0, or the data holds none,
+- an entry of `dv/coverage/exclusions.txt` has no reason or matches no point.
+
+Every exclusion is listed with its reason in `dv/coverage/exclusions.txt`, and nothing else
+is excluded. You can read the annotated sources in `build/coverage/annotated/`, the
+uncovered lines and branches in `build/coverage/uncovered.txt` and an lcov file in
+`build/coverage/merged.info`.
+
+### CI
+
+CI runs `.ci/run`. It installs the Debian packages it uses, starts `make formal` in the
+background and then calls `make lint`, `make elab`, `make test`, `make coverage` and
+`make mutants`. The proofs are started first because they take longest and share no build
+with the other stages. Every stage runs even when an earlier one failed, and each prints
+its wall and CPU time. The run takes `JOBS`, `PAR` and `FORMAL_JOBS` from the environment
+and otherwise sizes them to the machine. The mutant builds run inside their own copy of
+`rtl/` on relative paths, so the repeated baseline builds of tests that share a testbench
+and geometry are served from ccache. A mutated build gains little from the cache, because
+the mutated line changes nearly every generated file (205 of 210 files missed for m20).
 
 ## Repository layout
 
@@ -140,6 +181,8 @@ and a far latency of 150 cycles.
 | Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
+| Line coverage of `rtl/` | At least 90% | 99.1% (1,541 of 1,555 lines) on the 56 passing default-geometry runs alone, without the unit testbenches | `dv/coverage/report.py` on those runs, not `make coverage` to the end |
+| Branch coverage of `rtl/` | At least 90% | 99.0% (1,226 of 1,238 branches) on the same runs | As above |
 
 ## Known issues
 
@@ -192,5 +235,11 @@ and a far latency of 150 cycles.
   non-overlap of a placement by expansion under LRU_EXPAND and the MAX_MIN protection
   bound. Their stage contracts did not close within the time limit and are checked without
   cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
-- The `coverage` and `pnr` targets are not built, so the cover points of the test plan
-  are not measured and no layout has been run.
+- The `pnr` target is not built, so no layout has been run.
+- `make coverage` fails, and with it CI, because no `cp_*` cover point is in the build yet.
+  The cover points of Porgy-LLC Test Plan, section Cover points, are to be bound into the
+  slice from files listed in `dv/tb/tb.f`. The line and branch figures come from the 56
+  passing default-geometry runs of the regression, merged by hand with the same report
+  script, because the whole `make coverage` did not finish on the shared machine. They
+  are a lower bound for the whole regression. The three listed known failures end in
+  `$fatal`, write no coverage data and are not counted.
