@@ -98,6 +98,7 @@ def main():
     parser.add_argument("--line-target", type=float, default=90.0)
     parser.add_argument("--branch-target", type=float, default=90.0)
     parser.add_argument("--uncovered", help="write the uncovered lines and branches here")
+    parser.add_argument("--known", help="known issue list, whose cp_ entries name cover points not reached")
     args = parser.parse_args()
 
     # Read the data and the exclusion list
@@ -197,13 +198,36 @@ def main():
             for key in sorted(key for key, covered in branch_state.items() if not covered):
                 listing.write(f"branch {key[0]}:{key[1]} column {key[2]} {key[3]}\n")
 
+    # Read the cover points listed as known issues
+    known = {}
+    if args.known:
+        with open(args.known, encoding="utf-8") as listing:
+            for text in listing:
+                fields = text.split(None, 1)
+                if fields and fields[0].startswith("cp_"):
+                    known[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
+    for name, reason in known.items():
+        if not reason:
+            failures.append(("cover points", f"known cover point {name} has no reason"))
+        if name not in user_points:
+            failures.append(("cover points", f"known cover point {name} is not in the data"))
+
     # Report every cp_ cover point
+    # A listed point that is not reached is reported as KNOWN and does not fail the target,
+    # but a listed point that is reached fails it, so the list cannot go stale.
     print(f"cover points: {len(user_points)}")
+    missed_known = 0
     for name in sorted(user_points):
         count = user_points[name]
-        print(f"  {'HIT ' if count else 'MISS'} {name} {count}")
+        if name in known and not count:
+            print(f"  KNOWN {name} 0 (listed known issue: {known[name]})")
+            missed_known += 1
+            continue
+        print(f"  {'HIT  ' if count else 'MISS '} {name} {count}")
         if not count:
             failures.append(("cover points", f"cover point {name} never hit"))
+        elif name in known:
+            failures.append(("cover points", f"cover point {name} is listed as not reached but was hit"))
     if not user_points:
         failures.append(("cover points", "no cp_ cover point in the data"))
 
@@ -213,7 +237,7 @@ def main():
         print(f"FAIL  {failure}")
     failed = {check for check, _ in failures}
     print(f"coverage: lines {line_figure:.1f}%, branches {branch_figure:.1f}%, "
-          f"{len(user_points)} cover points")
+          f"{len(user_points)} cover points, {missed_known} of them listed as not reached")
     print(f"{len(checks) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 

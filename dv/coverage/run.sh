@@ -56,4 +56,4 @@ verilator_coverage --write-info "$coverage/merged.info" "$coverage/merged.dat" \
 
 # Report per unit and in total
 python3 dv/coverage/report.py "$coverage/merged.dat" --exclusions "$exclusions" \
-  --uncovered "$coverage/uncovered.txt"
+  --known dv/tests/cases/known_failures.txt --uncovered "$coverage/uncovered.txt"

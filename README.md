@@ -115,7 +115,9 @@ branches of `rtl/`, and it fails when:
 - a passing run left no data file, or a line of the data cannot be parsed,
 - a run failed that is not a listed known failure,
 - lines or branches of `rtl/` are below 90%,
-- a `cp_*` cover point has a count of 0, or the data holds none,
+- a `cp_*` cover point has a count of 0, or the data holds none, unless the point is
+  listed with its reason in `dv/tests/cases/known_failures.txt` (reported as `KNOWN`),
+- a listed cover point was reached, or is not in the data,
 - an entry of `dv/coverage/exclusions.txt` has no reason or matches no point.
 
 Every exclusion is listed with its reason in `dv/coverage/exclusions.txt`, and nothing else
@@ -236,10 +238,7 @@ and a far latency of 150 cycles.
   bound. Their stage contracts did not close within the time limit and are checked without
   cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
 - The `pnr` target is not built, so no layout has been run.
-- `make coverage` fails, and with it CI, because no `cp_*` cover point is in the build yet.
-  The cover points of Porgy-LLC Test Plan, section Cover points, are to be bound into the
-  slice from files listed in `dv/tb/tb.f`. The line and branch figures come from the 56
-  passing default-geometry runs of the regression, merged by hand with the same report
-  script, because the whole `make coverage` did not finish on the shared machine. They
-  are a lower bound for the whole regression. The three listed known failures end in
-  `$fatal`, write no coverage data and are not counted.
+- `cp_placement_run_every_resident` is never reached (listed). A candidate run that
+  holds every resident cannot be scored in any shipped build, because a run over every
+  resident but one already spans at least 192 slots and covers any incoming super-block
+  (Porgy-LLC Test Plan, section Cover points).
