@@ -19,7 +19,7 @@ DEFS_sb32    := +define+PLC_SB_LINES=32
 DEFS_small   := +define+PLC_SETS=64 +define+PLC_TAGS=16 +define+PLC_SB_LINES=32
 SLANG_DEFS = $(subst +define+,-D,$(DEFS_$(1)))
 
-.PHONY: all regs lint lint-regs lint-verilator lint-slang test test-unit test-top test-ref elab model mutants formal synth clean
+.PHONY: all regs lint lint-regs lint-verilator lint-slang test test-unit test-top test-ref elab model mutants formal synth gls xcheck clean
 
 all: lint test elab
 
@@ -101,6 +101,23 @@ formal:
 # Full-size synthesis and slow-corner timing on ASAP7 (outside CI)
 synth:
 	@bash syn/synth.sh $(abspath $(BUILD))/synth
+
+# Netlist of the 64-set slice for the gate-level checks (outside CI)
+GLS_DIR     := $(BUILD)/gls
+GLS_NETLIST := $(GLS_DIR)/synth/results/asap7/plc_slice/base/1_2_yosys.v
+GLS_TEST    ?= smoke
+GLS_SEED    ?= 1
+
+$(GLS_NETLIST): $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/include/*.svh) syn/config.mk syn/constraint.sdc
+	@VERILOG_DEFINES=-DPLC_SETS=64 bash syn/synth.sh $(abspath $(GLS_DIR))/synth
+
+# Top-level test of the netlist in Verilator
+gls: $(GLS_NETLIST)
+	@bash dv/gls/run_gls.sh $(GLS_NETLIST) $(GLS_TEST) $(GLS_SEED)
+
+# Netlist reset from X in Icarus
+xcheck: $(GLS_NETLIST)
+	@bash dv/gls/run_xcheck.sh $(GLS_NETLIST)
 
 # Murphi ordering models (outside CI)
 model:
