@@ -85,6 +85,8 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
+| `make gls` | Runs one top-level test (`smoke`, seed 1) on the synthesized 64-set netlist in Verilator, outside CI |
+| `make xcheck` | Starts the 64-set netlist from X in Icarus Verilog and checks that every control output is known after reset, outside CI |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make formal` and
 `make mutants` in that order. `make test-ref`, `make test-unit` and `make test-top` run one
@@ -93,6 +95,51 @@ the tests that are expected to fail are listed with their reason in
 `dv/tests/cases/known_failures.txt`. A listed failure is reported as `KNOWN` and does not
 fail the run. To choose a geometry, pass the defines to the tools (for example
 `+define+PLC_SETS=64`).
+
+## Gate-level checks
+
+`make gls` and `make xcheck` share one netlist, which `syn/synth.sh` writes with
+`VERILOG_DEFINES=-DPLC_SETS=64` and the other geometry options at their defaults to
+`build/gls/synth/results/asap7/plc_slice/base/1_2_yosys.v`. The netlist is not committed.
+It is made again whenever a file under `rtl/`, `syn/config.mk` or the SDC is newer, and
+that synthesis takes well over an hour, so you should start it in the background. Both
+checks need Icarus Verilog 13, Verilator and `FLOW_HOME`. The RAM macros are simulated
+with the models in `rtl/ram/macros/`, and the standard cells with the ASAP7 Verilog
+models in `$FLOW_HOME/platforms/asap7/verilog/stdcell` (the `*RVT*.v` files and
+`empty.v`).
+
+`make gls` builds `tb_top` from `dv/tb/tb.f` with the netlist in place of
+`rtl/plc_slice.f`. Every variable starts from a random value (`--x-initial unique`,
+`--x-assign unique` and `+verilator+rand+reset+2`). You can choose another test with
+`GLS_TEST` and `GLS_SEED`. The testbench reaches the slice only through its ports. It has
+no binds or hierarchical references, and it reads the decision trace from `trace_o`, which
+the netlist keeps as a port. The checks of `smoke` therefore run against the netlist as
+they do against the RTL, except the assertions inside the RTL modules.
+
+| Check of `smoke` | Against the netlist |
+| --- | --- |
+| Register reset values, read-only and unmapped register errors | Runs |
+| Read data and write responses against the reference model and the memory image, response order per ID | Runs |
+| Decision trace against the reference model's events | Runs |
+| Far write-backs, each once and with the latest data | Runs |
+| Near and far request checks of the memory models (address, length, size, burst) | Runs |
+| Tag dump of all 64 sets through the debug registers, slot overlap and ranks | Runs |
+| Counters against the reference model, error capture and interrupt status | Runs |
+| Watchdog and cycle limit | Runs |
+| Assertions inside the RTL modules (`PLC_ASSERT` and the simulation-only checks of `plc_wb_engine` and `plc_vsel_place`) | Left out, because synthesis reads the RTL with `SYNTHESIS` defined and `--ignore-assertions`, so the netlist has none of them |
+| Unknown values | Left out, because Verilator has two states. `make xcheck` covers them after reset |
+
+`make xcheck` compiles `dv/gls/tb_xcheck.sv` with the netlist in Icarus Verilog, where
+every register and RAM word starts as X. The testbench holds `rst_ni` low for 16 cycles
+with every input idle, releases it and runs 200 idle cycles. In the middle of every cycle
+after the release it samples the outputs below and prints each one that holds an X or Z
+bit, with the cycle and the value. One unknown bit fails the check.
+
+| Outputs checked | Ports |
+| --- | --- |
+| Upstream | `s_axi_awready_o`, `s_axi_wready_o`, `s_axi_bvalid_o`, `s_axi_bresp_o`, `s_axi_arready_o`, `s_axi_rvalid_o`, `s_axi_rresp_o`, `s_axi_rlast_o` |
+| Near and far masters | `awvalid`, `wvalid`, `wlast`, `bready`, `arvalid` and `rready` of `m_near` and `m_far` |
+| Registers and trace | `apb_prdata_o`, `apb_pready_o`, `apb_pslverr_o`, `irq_o`, `trace_valid_o` |
 
 ## Repository layout
 
@@ -107,6 +154,7 @@ fail the run. To choose a geometry, pass the defines to the tools (for example
 | `dv/formal/` | Victim selector proofs and their SVA checker |
 | `dv/mutants/` | Mutant table, waivers and runner |
 | `dv/scripts/` | Test and model runners |
+| `dv/gls/` | Gate-level runners and the Icarus reset testbench |
 | `doc/` | Interface specification, design guide, design review, test plan and the guides to the models, proofs and mutants |
 | `syn/` | Elaboration and synthesis scripts |
 | `sw/` | C register header (`plc_regs.h`), generated together with the SystemVerilog constant package and the register table by `gen_regs.py` from `plc_regs.csv` |
