@@ -53,8 +53,7 @@ log=$work/${test}_$seed.log
 "$work/obj/Vtb_top" +test="$test" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   > "$log" 2>&1
 status=$?
-grep -E '^\[[0-9]+\] .*: ' "$log" | grep -v 'counter' | tail -n 12
-tail -n 3 "$log"
+grep -E "^\[[0-9]+\] ($test: |end: )|^TEST |^[0-9]+ passed, [0-9]+ failed$" "$log"
 if [ "$status" -ne 0 ] || ! grep -qE '^[0-9]+ passed, 0 failed$' "$log"; then
   echo "gls: $test FAILED on the netlist (see $log)"
   exit 1
