@@ -102,8 +102,9 @@ fail the run. To choose a geometry, pass the defines to the tools (for example
 `VERILOG_DEFINES=-DPLC_SETS=64` and the other geometry options at their defaults to
 `build/gls/synth/results/asap7/plc_slice/base/1_2_yosys.v`. The netlist is not committed.
 It is made again whenever a file under `rtl/`, `syn/config.mk` or the SDC is newer, and
-that synthesis takes well over an hour, so you should start it in the background. Both
-checks need Icarus Verilog 13, Verilator and `FLOW_HOME`. The RAM macros are simulated
+that synthesis takes well over an hour, so you should start it in the background. `make
+gls` needs Verilator, `make xcheck` needs Icarus Verilog 13, and both need `FLOW_HOME`.
+The RAM macros are simulated
 with the models in `rtl/ram/macros/`, and the standard cells with the ASAP7 Verilog
 models in `$FLOW_HOME/platforms/asap7/verilog/stdcell` (the `*RVT*.v` files and
 `empty.v`).
@@ -113,19 +114,20 @@ models in `$FLOW_HOME/platforms/asap7/verilog/stdcell` (the `*RVT*.v` files and
 `--x-assign unique` and `+verilator+rand+reset+2`). You can choose another test with
 `GLS_TEST` and `GLS_SEED`. The testbench reaches the slice only through its ports. It has
 no binds or hierarchical references, and it reads the decision trace from `trace_o`, which
-the netlist keeps as a port. The checks of `smoke` therefore run against the netlist as
-they do against the RTL, except the assertions inside the RTL modules.
+the netlist keeps as a port. The checks of `smoke` therefore apply to the netlist as they
+do to the RTL, except the assertions inside the RTL modules. The known issues below say
+how far both targets have been run.
 
 | Check of `smoke` | Against the netlist |
 | --- | --- |
-| Register reset values, read-only and unmapped register errors | Runs |
-| Read data and write responses against the reference model and the memory image, response order per ID | Runs |
-| Decision trace against the reference model's events | Runs |
-| Far write-backs, each once and with the latest data | Runs |
-| Near and far request checks of the memory models (address, length, size, burst) | Runs |
-| Tag dump of all 64 sets through the debug registers, slot overlap and ranks | Runs |
-| Counters against the reference model, error capture and interrupt status | Runs |
-| Watchdog and cycle limit | Runs |
+| Register reset values, read-only and unmapped register errors | Included |
+| Read data and write responses against the reference model and the memory image, response order per ID | Included |
+| Decision trace against the reference model's events | Included |
+| Far write-backs, each once and with the latest data | Included |
+| Near and far request checks of the memory models (address, length, size, burst) | Included |
+| Tag dump of all 64 sets through the debug registers, slot overlap and ranks | Included |
+| Counters against the reference model, error capture and interrupt status | Included |
+| Watchdog and cycle limit | Included |
 | Assertions inside the RTL modules (`PLC_ASSERT` and the simulation-only checks of `plc_wb_engine` and `plc_vsel_place`) | Left out, because synthesis reads the RTL with `SYNTHESIS` defined and `--ignore-assertions`, so the netlist has none of them |
 | Unknown values | Left out, because Verilator has two states. `make xcheck` covers them after reset |
 
@@ -250,3 +252,16 @@ and a far latency of 150 cycles.
   cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
 - The `coverage` and `pnr` targets are not built, so the cover points of the test plan
   are not measured and no layout has been run.
+- `make gls` has not been run to the end on the 64-set netlist, so the netlist has not
+  passed a top-level test. Verilator builds the netlist flat, and that build needs more
+  memory than a 24 GB machine has. With the ASAP7 cell models, Verilator took about 32 KB
+  per cell to convert netlists of 11,234 and 44,936 cells (copies of `plc_csr` mapped by
+  Yosys alone), and its conversion time grew faster than the cell count. The slice had
+  1,247,956 cells at full size, which would need about 38 GB. Verilator's hierarchical
+  mode would hold one unit at a time, but it refuses `--timing`, which the testbench
+  needs. `dv/gls/run_gls.sh` was checked only with the RTL (with `SYNTHESIS` defined, so
+  the RAM macro models are used) in place of the netlist, where `smoke` passed.
+- `make xcheck` has not been run on the 64-set netlist. Icarus Verilog took about 17 KB
+  per cell to compile 112,340 cells with the ASAP7 cell models (1.9 GB), which would be
+  about 20 GB for the slice. `tb_xcheck` was checked against a stub of `plc_slice` that
+  drives X on two outputs, and it printed both and failed.
