@@ -256,12 +256,14 @@ and a far latency of 150 cycles.
   passed a top-level test. Verilator builds the netlist flat, and that build needs more
   memory than a 24 GB machine has. With the ASAP7 cell models, Verilator took about 32 KB
   per cell to convert netlists of 11,234 and 44,936 cells (copies of `plc_csr` mapped by
-  Yosys alone), and its conversion time grew faster than the cell count. The slice had
-  1,247,956 cells at full size, which would need about 38 GB. Verilator's hierarchical
+  Yosys alone), and its conversion time grew faster than the cell count. The 64-set
+  netlist has 1,251,619 cells, 169 of them RAM macros (`syn/synth.sh` with
+  `VERILOG_DEFINES=-DPLC_SETS=64`, as `make gls` runs it), which would need about 40 GB.
+  Every cell type in it has an ASAP7 Verilog model. Verilator's hierarchical
   mode would hold one unit at a time, but it refuses `--timing`, which the testbench
   needs. `dv/gls/run_gls.sh` was checked only with the RTL (with `SYNTHESIS` defined, so
   the RAM macro models are used) in place of the netlist, where `smoke` passed.
 - `make xcheck` has not been run on the 64-set netlist. Icarus Verilog took about 17 KB
   per cell to compile 112,340 cells with the ASAP7 cell models (1.9 GB), which would be
-  about 20 GB for the slice. `tb_xcheck` was checked against a stub of `plc_slice` that
+  about 21 GB for the 64-set netlist. `tb_xcheck` was checked against a stub of `plc_slice` that
   drives X on two outputs, and it printed both and failed.
