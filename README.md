@@ -265,5 +265,7 @@ and a far latency of 150 cycles.
   the RAM macro models are used) in place of the netlist, where `smoke` passed.
 - `make xcheck` has not been run on the 64-set netlist. Icarus Verilog took about 17 KB
   per cell to compile 112,340 cells with the ASAP7 cell models (1.9 GB), which would be
-  about 21 GB for the 64-set netlist. `tb_xcheck` was checked against a stub of `plc_slice` that
+  about 21 GB for the 64-set netlist. One `make xcheck` on that netlist, limited to 8 GB
+  of virtual memory, was still compiling after 15 minutes and was stopped, with 6.5 GB in
+  use after 4 minutes. `tb_xcheck` was checked against a stub of `plc_slice` that
   drives X on two outputs, and it printed both and failed.
