@@ -86,6 +86,8 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, slow-corner timing and a table of cells, flip-flops, macros and worst slack per unit, outside CI |
+| `make gls` | Runs one top-level test (`smoke`, seed 1) on the synthesized 64-set netlist in Verilator, outside CI |
+| `make xcheck` | Starts the 64-set netlist from X in Icarus Verilog and checks that every control output is known after reset, outside CI |
 
 `make test-ref`, `make test-unit` and `make test-top` run one part of the tests. The
 top-level regression list is `dv/tests/cases/regression.txt`, and the tests that are
@@ -137,6 +139,53 @@ and otherwise sizes them to the machine. The mutant builds run inside their own 
 and geometry are served from ccache. A mutated build gains little from the cache, because
 the mutated line changes nearly every generated file (205 of 210 files missed for m20).
 
+## Gate-level checks
+
+`make gls` and `make xcheck` share one netlist, which `syn/synth.sh` writes with
+`VERILOG_DEFINES=-DPLC_SETS=64` and the other geometry options at their defaults to
+`build/gls/synth/results/asap7/plc_slice/base/1_2_yosys.v`. The netlist is not committed.
+It is made again whenever a file under `rtl/`, `syn/config.mk` or the SDC is newer, and
+that synthesis takes well over an hour, so you should start it in the background. `make
+gls` needs Verilator, `make xcheck` needs Icarus Verilog 13, and both need `FLOW_HOME`.
+The RAM macros are simulated
+with the models in `rtl/ram/macros/`, and the standard cells with the ASAP7 Verilog
+models in `$FLOW_HOME/platforms/asap7/verilog/stdcell` (the `*RVT*.v` files and
+`empty.v`).
+
+`make gls` builds `tb_top` from `dv/tb/tb.f` with the netlist in place of
+`rtl/plc_slice.f`. Every variable starts from a random value (`--x-initial unique`,
+`--x-assign unique` and `+verilator+rand+reset+2`). You can choose another test with
+`GLS_TEST` and `GLS_SEED`. The testbench reaches the slice only through its ports. It has
+no binds or hierarchical references, and it reads the decision trace from `trace_o`, which
+the netlist keeps as a port. The checks of `smoke` therefore apply to the netlist as they
+do to the RTL, except the assertions inside the RTL modules. The known issues below say
+how far both targets have been run.
+
+| Check of `smoke` | Against the netlist |
+| --- | --- |
+| Register reset values, read-only and unmapped register errors | Included |
+| Read data and write responses against the reference model and the memory image, response order per ID | Included |
+| Decision trace against the reference model's events | Included |
+| Far write-backs, each once and with the latest data | Included |
+| Near and far request checks of the memory models (address, length, size, burst) | Included |
+| Tag dump of all 64 sets through the debug registers, slot overlap and ranks | Included |
+| Counters against the reference model, error capture and interrupt status | Included |
+| Watchdog and cycle limit | Included |
+| Assertions inside the RTL modules (`PLC_ASSERT` and the simulation-only checks of `plc_wb_engine` and `plc_vsel_place`) | Left out, because synthesis reads the RTL with `SYNTHESIS` defined and `--ignore-assertions`, so the netlist has none of them |
+| Unknown values | Left out, because Verilator has two states. `make xcheck` covers them after reset |
+
+`make xcheck` compiles `dv/gls/tb_xcheck.sv` with the netlist in Icarus Verilog, where
+every register and RAM word starts as X. The testbench holds `rst_ni` low for 16 cycles
+with every input idle, releases it and runs 200 idle cycles. In the middle of every cycle
+after the release it samples the outputs below and prints each one that holds an X or Z
+bit, with the cycle and the value. One unknown bit fails the check.
+
+| Outputs checked | Ports |
+| --- | --- |
+| Upstream | `s_axi_awready_o`, `s_axi_wready_o`, `s_axi_bvalid_o`, `s_axi_bresp_o`, `s_axi_arready_o`, `s_axi_rvalid_o`, `s_axi_rresp_o`, `s_axi_rlast_o` |
+| Near and far masters | `awvalid`, `wvalid`, `wlast`, `bready`, `arvalid` and `rready` of `m_near` and `m_far` |
+| Registers and trace | `apb_prdata_o`, `apb_pready_o`, `apb_pslverr_o`, `irq_o`, `trace_valid_o` |
+
 ## Repository layout
 
 | Folder | Contents |
@@ -150,6 +199,7 @@ the mutated line changes nearly every generated file (205 of 210 files missed fo
 | `dv/formal/` | Victim selector proofs and their SVA checker |
 | `dv/mutants/` | Mutant table, waivers and runner |
 | `dv/scripts/` | Test and model runners |
+| `dv/gls/` | Gate-level runners and the Icarus reset testbench |
 | `doc/` | Interface specification, design guide, design review, test plan and the guides to the models, proofs and mutants |
 | `syn/` | Elaboration and synthesis scripts |
 | `sw/` | C register header (`plc_regs.h`), generated together with the SystemVerilog constant package and the register table by `gen_regs.py` from `plc_regs.csv` |
@@ -242,3 +292,20 @@ and a far latency of 150 cycles.
   holds every resident cannot be scored in any shipped build, because a run over every
   resident but one already spans at least 192 slots and covers any incoming super-block
   (Porgy-LLC Test Plan, section Cover points).
+- `make gls` has not been run to the end on the 64-set netlist, so the netlist has not
+  passed a top-level test. Verilator builds the netlist flat, and that build needs more
+  memory than a 24 GB machine has. With the ASAP7 cell models, Verilator took about 32 KB
+  per cell to convert netlists of 11,234 and 44,936 cells (copies of `plc_csr` mapped by
+  Yosys alone), and its conversion time grew faster than the cell count. The 64-set
+  netlist has 1,251,619 cells, 169 of them RAM macros (`syn/synth.sh` with
+  `VERILOG_DEFINES=-DPLC_SETS=64`, as `make gls` runs it), which would need about 40 GB.
+  Every cell type in it has an ASAP7 Verilog model. Verilator's hierarchical
+  mode would hold one unit at a time, but it refuses `--timing`, which the testbench
+  needs. `dv/gls/run_gls.sh` was checked only with the RTL (with `SYNTHESIS` defined, so
+  the RAM macro models are used) in place of the netlist, where `smoke` passed.
+- `make xcheck` has not been run on the 64-set netlist. Icarus Verilog took about 17 KB
+  per cell to compile 112,340 cells with the ASAP7 cell models (1.9 GB), which would be
+  about 21 GB for the 64-set netlist. One `make xcheck` on that netlist, limited to 8 GB
+  of virtual memory, was still compiling after 15 minutes and was stopped, with 6.5 GB in
+  use after 4 minutes. `tb_xcheck` was checked against a stub of `plc_slice` that
+  drives X on two outputs, and it printed both and failed.
