@@ -12,13 +12,15 @@ const
   FRB_ENTRIES : 1;
   WBB_ENTRIES : 2;
   REQUESTS : 3;
-  DECISIONS : 4;
+  DECISIONS : 3;
   MOVES : 2;
+  POISON : 2;
 
-  -- Set FAULT to 1..6 to replay a review case with its rule taken out.
+  -- Set FAULT to 1..8 to replay a review case with its rule taken out.
   -- 1 one CAM entry per super-block, 2 merge past a younger decision,
   -- 3 far read waits for younger groups, 4 far writes of a line unordered,
-  -- 5 CAM entry dropped at op_ready, 6 FRB reserved out of MSHR order
+  -- 5 CAM entry dropped at op_ready, 6 FRB reserved out of MSHR order,
+  -- 7 failed line kept in the write-back, 8 refetched failed line dropped
   FAULT : 0;
 
 type
@@ -26,7 +28,8 @@ type
   LineId : 0..LINES-1;
   SlotId : 0..SLOTS-1;
   SlotCount : 0..SLOTS;
-  Value : 0..1;
+  Data : 0..1;
+  Value : 0..POISON;
   MshrId : scalarset(MSHRS);
   GroupId : scalarset(GROUPS);
   ChainIdx : 0..OPS-1;
@@ -42,10 +45,12 @@ type
 
   LineState : enum { ABSENT, PRESENT, DIRTY };
 
+  -- bad: the observed line holds the data of a failed far read
   Resident : record
     valid : boolean;
     start : SlotId;
     state : array [LineId] of LineState;
+    bad : boolean;
   end;
 
   LineRef : record
@@ -75,6 +80,7 @@ type
 
   Mshr : record
     state : MshrState;
+    failed : boolean;
     sb : SbId;
     pend : array [SbId] of array [LineId] of boolean;
     fetch : array [LineId] of boolean;
@@ -110,6 +116,7 @@ type
 
   HoldEntry : record
     write : boolean;
+    err : boolean;
     line : LineRef;
     slot : SlotId;
     data : Value;
@@ -155,6 +162,9 @@ var
   latest : array [SbId] of array [LineId] of Value;
   observed : LineRef;
   decisions : 0..DECISIONS;
+  errUsed : boolean;
+  failed : boolean;
+  repairPending : boolean;
 
 -- Layout helpers
 
@@ -222,6 +232,25 @@ end;
 function HasDirty(s : SbId) : boolean;
 begin
   return exists l : LineId do tags[s].state[l] = DIRTY endexists;
+end;
+
+function IsObserved(s : SbId; l : LineId) : boolean;
+begin
+  return s = observed.sb & l = observed.line;
+end;
+
+-- Check a miss would fetch the observed line, which can then fail once per run
+function CanFail(s : SbId; l : LineId; full : boolean; wide : boolean) : boolean;
+begin
+  if errUsed | s != observed.sb then return false; end;
+  switch Classify(s, l)
+  case HIT:
+    return false;
+  case BLOCK_MISS:
+    return l = observed.line & !full;
+  case SB_MISS:
+    return (wide | l = observed.line) & !(full & l = observed.line);
+  endswitch;
 end;
 
 function HasAbove(s : SbId; l : LineId) : boolean;
@@ -381,10 +410,11 @@ begin
   nearLen := nearLen + 1;
 end;
 
-procedure PushHold(w : boolean; s : SbId; l : LineId; k : SlotId; d : Value; m : MshrId);
+procedure PushHold(w : boolean; e : boolean; s : SbId; l : LineId; k : SlotId; d : Value; m : MshrId);
 begin
   assert holdLen < HOLD_ENTRIES "hold queue overflow";
   hold[holdLen].write := w;
+  hold[holdLen].err := e;
   hold[holdLen].line.sb := s;
   hold[holdLen].line.line := l;
   hold[holdLen].slot := k;
@@ -442,6 +472,7 @@ begin
   m := FreeMshr();
   undefine mshr[m];
   mshr[m].state := M_ACTIVE;
+  mshr[m].failed := false;
   mshr[m].sb := s;
   for t : SbId do
     for l : LineId do mshr[m].pend[t][l] := false; endfor;
@@ -468,6 +499,15 @@ begin
   mshr[m].moveCount := i + 1;
 end;
 
+-- A failed line holds no defined data, so no eviction writes it back. A line that a
+-- later miss fetched again holds defined data and is written back.
+function DropFailed(v : SbId; l : LineId) : boolean;
+begin
+  if !IsObserved(v, l) | FAULT = 7 then return false; end;
+  if FAULT = 8 then return failed; end;
+  return tags[v].bad;
+end;
+
 -- Evict a resident, with one victim record when it has dirty lines
 procedure Evict(v : SbId);
 var g : GroupId;
@@ -478,7 +518,7 @@ begin
     grp[g].live := true;
     grp[g].sb := v;
     for l : LineId do
-      if tags[v].state[l] = DIRTY then
+      if tags[v].state[l] = DIRTY & !DropFailed(v, l) then
         grp[g].read[l] := RO_WAIT;
         grp[g].slot[l] := SlotOf(v, l);
         grp[g].expect[l] := latest[v][l];
@@ -502,26 +542,46 @@ begin
   end;
 end;
 
+procedure MarkFailed(m : MshrId; s : SbId);
+begin
+  mshr[m].failed := true;
+  tags[s].bad := true;
+  failed := true;
+  errUsed := true;
+end;
+
 -- Take one request through the tag state in acceptance order
-procedure Decide(s : SbId; l : LineId; write : boolean; full : boolean; d : Value; wide : boolean);
+procedure Decide(s : SbId; l : LineId; write : boolean; full : boolean; d : Value; wide : boolean; fail : boolean);
 var m : MshrId;
     n : SbId;
     c : BlockCase;
     k : SlotId;
     p : SlotId;
     e : Value;
+    slverr : boolean;
 begin
   n := Other(s);
+
+  -- A request to a failed line is answered SLVERR until a full write replaces it. A miss on
+  -- a failed line of an evicted residency is served normally.
+  slverr := IsObserved(s, l) & !full & (fail | (failed & Classify(s, l) = HIT));
+
   switch Classify(s, l)
   case HIT:
     if write then
       tags[s].state[l] := DIRTY;
-      latest[s][l] := d;
+      if !slverr then latest[s][l] := d; end;
+    end;
+    if full then
+      failed := false;
+      tags[s].bad := false;
     end;
     e := latest[s][l];
     k := SlotOf(s, l);
     if CamHit(s, l) then
-      PushHold(write, s, l, k, e, CamMshr(s, l));
+      PushHold(write, slverr, s, l, k, e, CamMshr(s, l));
+    elsif slverr then
+      -- Answered without a near access
     elsif write then
       PushNear(true, NB_WDB, k, s, l, e);
     else
@@ -560,13 +620,14 @@ begin
     end;
     if write then
       tags[s].state[l] := DIRTY;
-      latest[s][l] := d;
+      if !slverr then latest[s][l] := d; end;
     else
       tags[s].state[l] := PRESENT;
     end;
     k := SlotOf(s, l);
     Fetch(m, l, k, full);
-    PushHold(write, s, l, k, latest[s][l], m);
+    PushHold(write, slverr, s, l, k, latest[s][l], m);
+    if fail then MarkFailed(m, s); end;
 
   case SB_MISS:
     p := 0;
@@ -581,19 +642,21 @@ begin
     m := NewMshr(s);
     tags[s].valid := true;
     tags[s].start := p;
+    tags[s].bad := false;
     for j : LineId do
       tags[s].state[j] := (wide | j = l) ? PRESENT : ABSENT;
     endfor;
     if write then
       tags[s].state[l] := DIRTY;
-      latest[s][l] := d;
+      if !slverr then latest[s][l] := d; end;
     end;
     for j : LineId do
       if tags[s].state[j] != ABSENT then
         Fetch(m, j, SlotOf(s, j), full & j = l);
       end;
     endfor;
-    PushHold(write, s, l, SlotOf(s, l), latest[s][l], m);
+    PushHold(write, slverr, s, l, SlotOf(s, l), latest[s][l], m);
+    if fail then MarkFailed(m, s); end;
   endswitch;
 end;
 
@@ -684,7 +747,11 @@ begin
   frb[f].state := FR_FULL;
   frb[f].mshr := m;
   frb[f].line := l;
-  frb[f].data := farMem[mshr[m].sb][l];
+  if mshr[m].failed & IsObserved(mshr[m].sb, l) then
+    frb[f].data := POISON;
+  else
+    frb[f].data := farMem[mshr[m].sb][l];
+  end;
   mshr[m].fetch[l] := false;
 end;
 
@@ -810,6 +877,7 @@ begin
       end;
       if mshr[m].state = M_READY
          & forall i : HoldIdx do i >= holdLen | hold[i].mshr != m endforall then
+        if mshr[m].failed then repairPending := true; end;
         PopChain(PosOfMshr(m));
         undefine mshr[m];
         mshr[m].state := M_FREE;
@@ -871,14 +939,18 @@ begin
   undefine nearMem;
   undefine content;
   decisions := 0;
+  errUsed := false;
+  failed := false;
+  repairPending := false;
 end;
 
 -- Only the observed line carries data, because the rules treat every line alike
 -- and two values per line would multiply the states by every line in flight.
-ruleset s : SbId; l : LineId do
+-- The two super-blocks are interchangeable, so only super-block 0 is observed.
+ruleset l : LineId do
   startstate "reset"
   begin
-    observed.sb := s;
+    observed.sb := 0;
     observed.line := l;
     Reset();
   end;
@@ -887,28 +959,33 @@ end;
 -- Start again once the request budget is spent and everything has drained.
 -- A state that cannot drain after the last decision is reported as a deadlock.
 rule "restart"
-  decisions = DECISIONS & Quiet()
+  decisions = DECISIONS & Quiet() & !repairPending
 ==>
 begin
   Reset();
 end;
 
-ruleset s : SbId; l : LineId; wide : boolean do
+-- A full write hits only a failed line, where it differs from a partial write.
+-- With fail set, the far read of the observed line that the decision issues will fail.
+ruleset s : SbId; l : LineId; wide : boolean; fail : boolean do
   rule "read"
     decisions < DECISIONS & CanDecide(s, l) & (wide -> !tags[s].valid)
+    & (fail -> CanFail(s, l, false, wide))
   ==>
   begin
-    Decide(s, l, false, false, 0, wide);
+    Decide(s, l, false, false, 0, wide, fail);
     decisions := decisions + 1;
     Finish();
   end;
 
-  ruleset d : Value; full : boolean do
+  ruleset d : Data; full : boolean do
     rule "write"
-      decisions < DECISIONS & (d = 0 | (observed.sb = s & observed.line = l)) & CanDecide(s, l) & (wide -> !tags[s].valid) & (full -> Classify(s, l) != HIT)
+      decisions < DECISIONS & (d = 0 | IsObserved(s, l)) & CanDecide(s, l) & (wide -> !tags[s].valid)
+      & (full -> Classify(s, l) != HIT | (failed & IsObserved(s, l)))
+      & (fail -> CanFail(s, l, full, wide))
     ==>
     begin
-      Decide(s, l, true, full, d, wide);
+      Decide(s, l, true, full, d, wide, fail);
       decisions := decisions + 1;
       Finish();
     end;
@@ -926,8 +1003,21 @@ ruleset s : SbId do
   end;
 end;
 
+-- The repair step of a failed miss evicts its super-block when it is resident
+rule "repair step"
+  repairPending
+  & (tags[observed.sb].valid & HasDirty(observed.sb) -> GroupAvail() & chainLen < OPS)
+==>
+begin
+  if tags[observed.sb].valid then Evict(observed.sb); end;
+  failed := false;
+  repairPending := false;
+  Finish();
+end;
+
 -- Hold queue
 
+-- A request answered SLVERR leaves the queue without a near access
 rule "hold release"
   nearLen < NEAR_ENTRIES
   & exists i : HoldIdx do i < holdLen & mshr[hold[i].mshr].state = M_READY endexists
@@ -936,7 +1026,9 @@ var i : HoldLen;
 begin
   i := 0;
   while mshr[hold[i].mshr].state != M_READY do i := i + 1; end;
-  PushNear(hold[i].write, hold[i].write ? NB_WDB : NB_RBUF, hold[i].slot, hold[i].line.sb, hold[i].line.line, hold[i].data);
+  if !hold[i].err then
+    PushNear(hold[i].write, hold[i].write ? NB_WDB : NB_RBUF, hold[i].slot, hold[i].line.sb, hold[i].line.line, hold[i].data);
+  end;
   PopHold(i);
   Finish();
 end;
@@ -961,6 +1053,7 @@ ruleset w : WbbId do
   ==>
   begin
     assert !OlderFarWrite(w) "far writes of a line completed out of order";
+    assert wbb[w].data != POISON "far write of a failed line";
     farMem[wbb[w].line.sb][wbb[w].line.line] := wbb[w].data;
     undefine wbb[w];
     wbb[w].state := WB_FREE;
@@ -1027,9 +1120,10 @@ invariant "no two residents claim a slot"
 invariant "drained row and far memory hold the latest writes"
   Quiet() ->
   forall s : SbId do forall l : LineId do
-    (tags[s].valid & tags[s].state[l] != ABSENT
+    (tags[s].valid & tags[s].state[l] != ABSENT & !(IsObserved(s, l) & tags[s].bad)
        -> nearMem[SlotOf(s, l)] = latest[s][l] & content[SlotOf(s, l)].sb = s
           & content[SlotOf(s, l)].line = l)
-    & ((tags[s].valid & tags[s].state[l] = DIRTY) | farMem[s][l] = latest[s][l])
+    & ((tags[s].valid & tags[s].state[l] = DIRTY & !(IsObserved(s, l) & tags[s].bad))
+       | farMem[s][l] = latest[s][l])
   endforall endforall;
 

@@ -16,6 +16,14 @@ const
   -- Requests to set 1 are reads of the first SIDE_SBS super-blocks, which keeps its layouts few.
   SIDE_SBS : 1;
 
+  -- Writes go to the first WRITE_SBS super-blocks of set 0.
+  WRITE_SBS : 2;
+
+  -- Set to 0 to leave out early predictor updates or policy markers, which keeps the
+  -- one-set run short. Each is needed by the update order and policy capture checks.
+  EARLY_UPDATES : 1;
+  POLICY_MARKERS : 1;
+
   -- Set FAULT to 1..12 to replay a case with its rule taken out.
   -- 1 S3 lookup blind to the S4 allocation of the same cycle,
   -- 2 MSHR retires past a lookup hit still in S3 or S4,
@@ -477,11 +485,13 @@ begin
   return place.valid & x.set = place.set & x.sb = place.sb & x.line > place.line;
 end;
 
+-- A request over the attach limit waits in stage 3 as a non-attacher, so it does not hold
+-- up the placement.
 function AttachInFlight() : boolean;
+var s4 : boolean;
 begin
-  return exists i : StageId do
-    i >= 3 & pipe[i].valid & IsAttach(pipe[i])
-  endexists;
+  s4 := pipe[4].valid & IsAttach(pipe[4]);
+  return s4 | (pipe[3].valid & IsAttach(pipe[3]) & place.attached + (s4 ? 1 : 0) < ATTACH);
 end;
 
 function PlaceFits() : boolean;
@@ -940,7 +950,7 @@ end;
 -- can be written out of order.
 ruleset e : boolean do
   rule "clock"
-    !Idle()
+    !Idle() & (e -> EARLY_UPDATES = 1 & (place.valid | dec.valid))
   ==>
   var a : Stage;
   begin
@@ -965,6 +975,8 @@ end;
 ruleset e : boolean; k : ReqKind; c : SetId; s : SbId; l : LineId do
   rule "clock with request"
     InPipe() < REQUESTS & !draining & (c = 0 | (s < SIDE_SBS & k = P_READ))
+    & (k = P_WRITE -> s < WRITE_SBS)
+    & (e -> EARLY_UPDATES = 1 & (place.valid | dec.valid))
   ==>
   var a : Stage;
   begin
@@ -1071,9 +1083,11 @@ begin
   dec.valid := false;
 end;
 
--- A marker that changes the victim policy can pass a placement.
+-- A marker that changes the victim policy can pass a placement. Only a change since the
+-- capture matters, and a second change is not taken, because toggling back and forth would
+-- hide a stuck placement from the deadlock check.
 rule "policy marker"
-  place.valid
+  POLICY_MARKERS = 1 & place.valid & policy = place.policy
 ==>
 begin
   policy := !policy;
