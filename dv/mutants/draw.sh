@@ -18,7 +18,8 @@ fi
 test_of() {
   case $1 in
     plc_front_end) echo dv/unit/front_end ;;
-    plc_resp_sched | plc_resp_order) echo dv/unit/resp_sched ;;
+    plc_resp_sched | plc_resp_order | plc_decode | plc_find_first) echo dv/unit/resp_sched ;;
+    plc_attach) echo dv/unit/attach ;;
     plc_csr) echo dv/unit/csr ;;
     plc_victim_sel | plc_vsel_*) echo dv/unit/victim_sel ;;
     plc_predictor) echo dv/unit/predictor ;;
@@ -26,7 +27,8 @@ test_of() {
     plc_hold_queue) echo dv/unit/hold_queue ;;
     plc_set_chain) echo dv/unit/set_chain ;;
     plc_near_sched) echo dv/unit/near_sched ;;
-    plc_tag_* | plc_wb_engine | plc_far_sched | plc_slice) echo "dv/tb +test=random +seed=1" ;;
+    plc_tag_* | plc_victim_list | plc_wb_engine | plc_wb_match | plc_far_sched | plc_slice)
+      echo "dv/tb +test=random +seed=1" ;;
     *) echo "draw: no test for $1" >&2; exit 1 ;;
   esac
 }
