@@ -113,11 +113,13 @@ order      ``run_beats``                the stage 3 comparison of every pair of
                                         with distinct indices
 =========  ===========================  ===============================================
 
-Two more contracts are written and checked in simulation but not proved, because their
-problems did not close (see Remaining cuts): every expansion from the least recent
-resident that covers ``need`` clears every resident outside its masks
-(``choice_lru_ok``), and under MAX_MIN with equal sizes some run has a minimum rank of at
-least floor(8/R) - 1 (``choice_max_min_ok``).
+The expansion under LRU_EXPAND has two stage 2 contracts. ``choice_steps_ok`` is proved:
+every left mask below ``count`` is nonempty, and left resident ``j`` is taken at step
+``j - 1`` or later. ``choice_lru_ok`` is checked in simulation but not proved, because its
+problem did not close (see Remaining cuts): every expansion from the least recent resident
+that covers ``need`` clears every resident outside its masks. Under MAX_MIN with equal
+sizes, ``choice_max_min_ok`` states that some run has a minimum rank of at least
+floor(8/R) - 1, and it is also checked in simulation only.
 
 Composition
 ===========
@@ -138,16 +140,20 @@ The proofs compose as follows for a request that is valid in cycle t.
 #. ``result_max_min`` and ``result_hole`` prove, with the stage 2 registers cut and
    assumed only to hold legal counts and nonempty run masks, which the choice contract
    gives, that ``result`` meets the pick contract under MAX_MIN, and under LRU_EXPAND
-   when a tag is free and a gap fits. ``result_lru`` proves the whole pick contract under
-   LRU_EXPAND, but it also takes two parts of the unproved expansion contract as given
-   (every left mask is nonempty, and left step ``j`` comes at step ``j - 1`` or later), so
-   it is not part of the chain.
+   when a tag is free and a gap fits. ``choice_steps`` proves, with the stage 1 registers
+   cut as in step 4, that every left mask is nonempty and that left step ``j`` comes at
+   step ``j - 1`` or later. ``result_lru`` takes these two facts and proves the whole pick
+   contract under LRU_EXPAND: the result is an expansion of ``a`` left and ``b`` right
+   steps that covers ``need``, or that takes every resident.
 #. ``order_match`` proves, with the stage 2 registers cut as in step 5, that
    ``run_beats`` equals ``run_above`` on every pair of candidate runs, and ``order_runs``
    proves that ``run_above`` is a strict total order on any three runs of nonzero length
    with distinct indices. ``result_max_avg`` then proves the pick contract under MAX_AVG,
    with the stage 2 registers cut as in step 5 and ``run_beats`` assumed to be a strict
    total order on the candidates. ``order_runs`` has no selector logic.
+   ``result_best_run`` proves, with the stage 2 registers cut as in step 5, that under
+   MAX_MIN the result evicts a candidate run whose minimum rank no other candidate
+   exceeds (``result_best_ok``).
 #. ``pick_<k>`` proves that a result equal to gap or run ``k`` of a stage 2 contract for a
    list meets ``a_no_overlap``, ``a_evict_valid`` and ``a_way_free`` over the list. The
    pick contract names some gap or run under MAX_MIN and MAX_AVG, and some gap under
@@ -163,7 +169,9 @@ the stage 1 registers cut as in step 4, and is joined to the request by ``glue_k
 The chain therefore proves ``a_latency`` for every policy, ``a_no_overlap``,
 ``a_evict_valid`` and ``a_way_free`` under MAX_MIN and MAX_AVG for any layout, the same
 three under LRU_EXPAND when the block goes into a hole without eviction, and
-``a_lru_kept`` for any layout of equal-size residents. It has no cut on the request: any
+``a_lru_kept`` for any layout of equal-size residents. Under LRU_EXPAND with eviction it
+proves that the result is one of the expansions of stage 2, but not that the expansion
+clears the residents it keeps. It has no cut on the request: any
 number of valid tags, free tags, holes anywhere, sizes 1 to SB_LINES and any way
 numbering.
 
@@ -188,11 +196,15 @@ Task                    Mode      Checks
                                   its mask
 ``result_hole``         bmc, 1    pick contract under LRU_EXPAND when the block goes into a
                                   hole
-``result_lru``          bmc, 1    pick contract under LRU_EXPAND, with two expansion facts
-                                  taken as given
+``choice_steps``        bmc, 1    every left mask is nonempty and the left steps come in
+                                  order
+``result_lru``          bmc, 1    pick contract under LRU_EXPAND, with the facts of
+                                  ``choice_steps`` taken as given
 ``result_max_min``      bmc, 1    pick contract under MAX_MIN
 ``result_max_avg``      bmc, 1    pick contract under MAX_AVG, with the run order taken as
                                   given
+``result_best_run``     bmc, 1    under MAX_MIN the result is a candidate run with the
+                                  largest minimum rank
 ``order_match``         bmc, 1    ``run_beats`` equals ``run_above`` on every pair of
                                   candidates
 ``order_runs``          bmc, 1    ``run_above`` is strict, total and transitive
@@ -209,15 +221,113 @@ Task                    Mode      Checks
 Remaining cuts
 ==============
 
-The following problems were run and stopped, or timed out, before they closed. The
-properties they would prove stay covered by the whole-selector tasks below, under those
-tasks' cuts, and by the simulation checker.
+Two properties are still proved only on the layouts of the whole-selector tasks:
+non-overlap of a placement by expansion under LRU_EXPAND, and ``a_max_min_kept``. For
+every other layout they rest on the argument given below for each, which you can check
+against ``plc_vsel_place``, and on the simulation checker, which states both without any
+cut.
+
+What the whole-selector tasks prove
+-----------------------------------
+
+``overlap_lru`` proves ``a_no_overlap``, ``a_evict_valid`` and ``a_way_free`` under
+LRU_EXPAND, and ``max_min`` proves ``a_max_min_kept``. Both are unbounded proofs by
+k-induction at depth 6, on requests with every tag valid, every resident 32 slots long
+and the ways numbered in slot order. Eight residents of 32 slots fill the row, so every
+gap is empty. With ``need`` up to 32 every candidate run holds one resident (R = 1, and
+MAX_MIN must keep ranks 0 to 6), and with ``need`` from 33 to 64 it holds two (R = 2, ranks
+0 to 2 kept).
+
+Two of the three cuts lose nothing:
+
+* The policy is fixed, and each property applies to one policy only.
+* The ways numbered in slot order (``SORTED``) stand for every numbering. Stages 2 and 3
+  read the request only through the stage 1 list, and the list proofs show that two
+  requests that differ only in their way numbering give lists that differ only in the
+  ``way`` entries. Those entries are used only to build the eviction masks and to choose
+  ``result.way``, so the evicted residents, the place and the kept residents are the same
+  for both, and ``result.way`` is an evicted way in both.
+
+The third cut, one size of 32 with every tag valid, is a restriction. The two arguments
+below cover the other layouts.
+
+Expansion under LRU_EXPAND
+--------------------------
+
+The stage chain proves every step of non-overlap by expansion except two:
+``choice_lru_ok`` on the stage 2 registers, and the join of a picked expansion to the
+list-level properties. The second follows from the first without selector logic,
+because a picked expansion is one whose masks and place ``choice_lru_ok`` covers, and
+its way is in the mask. The first holds for every list by this argument.
+
+Take a list of n residents in slot order, with positions counted modulo n, and the least
+recent at position L. Stage 2 reads entry L + n - j for left step j, which lies between 0
+and 2n - 1, and the list contract makes entries n to 2n - 1 repeat entries 0 to n - 1. For
+``a`` left and ``b`` right steps with ``a + b + 1`` below n:
+
+* ``left_mask[a] | right_mask[b]`` holds the ways of positions L - ``a`` to L + ``b``,
+  because step j compares the way of position L - j (left) or L + j (right) for j from 1
+  to ``a`` or ``b``, and ``lru_way`` is always in the left mask.
+* ``left_place[a]`` is the end of position P = L - ``a`` - 1, ``left_reach[a]`` is the
+  distance up from that end to the start of L, and ``right_reach[b]`` is the distance up
+  from the start of L to the start of position Q = L + ``b`` + 1.
+* Going up the row from the end of P, the evicted positions P + 1 to Q - 1 come first and
+  then Q, because every resident ends before the next one in slot order starts. The start
+  of L lies between the end of P and the start of Q, so the two reaches add up to the
+  free distance from the end of P to the start of Q.
+* The block starts at the end of P and is ``need`` long, which the span check keeps within
+  that distance. Every kept resident lies in positions Q to P going up, which starts at the
+  start of Q and ends at the end of P, so none of them meets the block.
+
+When ``a + b + 1`` equals n every resident is evicted, and there is nothing to clear.
+
+Some of the split problems did close. ``choice_lru_ok`` for n = 5 and ``a`` = 1 (every
+``b``) passed in 130 s, and for n = 8, ``a`` = 0 and ``b`` = 0 in 136 s, with
+bitwuzla on a machine with a load average of about 25. Covering every n, ``a`` and ``b``
+that way takes 36 or more tasks of that size, which is too long for CI, so none of them is
+kept as a task.
+
+MAX_MIN protection bound
+------------------------
+
+The stage chain proves that MAX_MIN evicts the residents of a candidate run with the
+largest minimum rank among the candidates (``result_max_min`` and
+``result_best_run``). The bound holds for every layout of eight equal-size residents by
+this argument.
+
+Let R be the number of residents in the longest candidate run, and K = floor(8/R) - 1.
+Candidate run i holds the residents i to i + ``run_len[i]`` - 1, and ``run_len[i]`` is at
+most R because the run closes at the first span that covers ``need``. A resident therefore
+lies in at most R candidate runs, the runs that start at it or at one of the R - 1
+residents before it. The K most recent residents (ranks 0 to K - 1) lie in at most
+K * R runs, which is at most 8 - R and so fewer than 8. Some run i holds none of them, and
+its ``run_min[i]``, the minimum rank over its members, is at least K. The run that MAX_MIN
+takes has a minimum of at least that, so every resident it evicts has a rank of at least
+K.
+
+What is not proved is that ``run_min`` is the minimum over the members of the run and
+that ``run_len`` is at most R (``choice_max_min_ok``), and the join from the list to the
+request, where R is computed from the request in slot order.
+
+Problems that did not close
+---------------------------
+
+The following problems were run and stopped, or timed out, before they closed.
 
 =============================================  ==========================  ===========
 Problem                                        Engine                      Stopped at
 =============================================  ==========================  ===========
-expansion contract (``choice_lru_ok``) for     smtbmc bitwuzla, bmc 1      7 min
-``a`` = 0 alone
+expansion contract (``choice_lru_ok``), every  smtbmc bitwuzla, bmc 1      10 min
+n, ``a`` and ``b`` in one problem
+expansion contract for n = 8, every ``a``      smtbmc bitwuzla, bmc 1      10 min
+and ``b``
+expansion contract for ``a`` = 0, every n      smtbmc bitwuzla, bmc 1      10 min
+expansion contract for n = 5 and ``a`` = 1     smtbmc yices, smtbmc        3 min
+                                               boolector, bmc 1
+expansion contract for n = 5 and ``a`` = 1     abc bmc3                    passed, 518 s
+expansion contract and step facts for n = 8,   smtbmc bitwuzla, bmc 1      passed, 394 s
+``a`` = 0 and ``b`` = 0 in one problem
+join of a picked expansion to the list         smtbmc bitwuzla, bmc 1      5 min
 MAX_MIN run bound (``choice_max_min_ok``)      smtbmc bitwuzla, bmc 1      7 min
 pick contract under MAX_AVG, run order not     smtbmc bitwuzla, bmc 1      600 s
 taken as given                                                             (timeout)
@@ -234,16 +344,16 @@ all eight gaps in one problem                  smtbmc yices, bmc 1         4 min
 =============================================  ==========================  ===========
 
 These were run while the machine was loaded by other jobs, so the times are only a lower
-bound on what the problems need. The MAX_AVG pick problem holds the cross-multiplied
-scores of every pair of runs, which the solver must order to find a winner. It closes once
-the order is split out as above, because ``order_runs`` needs only three runs and
-``result_max_avg`` then reasons about the order bits alone. Without the other proofs, the
-expansion under LRU_EXPAND is proved only by ``overlap_lru`` (every tag valid, size 32),
-and ``a_max_min_kept`` only by ``max_min`` (every tag valid, size 32). The whole-selector
-problems that were run earlier and did not finish within their limit are: the
-unrestricted layout (600 s), free way numbering with any equal size (600 s), MAX_MIN with
-any equal size (400 s) or with size 16 or 8 (240 s), and non-overlap with any equal size
-(240 s).
+bound on what the problems need. Splitting the step facts out of the expansion contract
+made it about three times faster (394 s to 136 s for the same case), and the step facts
+alone closed in 12 s, which is the ``choice_steps`` task. The MAX_AVG pick problem holds
+the cross-multiplied scores of every pair of runs, which the solver must order to find a
+winner. It closes once the order is split out as above, because ``order_runs`` needs only
+three runs and ``result_max_avg`` then reasons about the order bits alone. The
+whole-selector problems that were run earlier and did not finish within their limit are:
+the unrestricted layout (600 s), free way numbering with any equal size (600 s), MAX_MIN
+with any equal size (400 s) or with size 16 or 8 (240 s), and non-overlap with any equal
+size (240 s).
 
 Whole-selector tasks
 ====================
@@ -253,7 +363,7 @@ Whole-selector tasks
 ``VSEL_LATENCY`` cycles. Its tasks prove cuts of the full problem, in which the ways are
 numbered in slot order (``SORTED``) and every tag is valid, with k-induction at depth 6.
 They still hold the only proofs of LRU_EXPAND placement by expansion and of
-``a_max_min_kept``. ``cover_hole`` uses the same harness without cuts.
+``a_max_min_kept`` (see Remaining cuts). ``cover_hole`` uses the same harness without cuts.
 
 ===================  ===========  ===========================================================
 Task                 Policy       Layout
@@ -308,16 +418,17 @@ and is bound into ``plc_victim_sel`` by the unit test ``dv/unit/victim_sel_props
 runs with ``make test-unit``. ``dv/formal/plc_vsel_stage_sva.sv`` states the stage
 contracts on the registers of ``plc_vsel_place`` and is bound there by the same test: the
 positions for each request, the list one cycle later, the stage 2 registers against the
-list one cycle after that, the result against the stage 2 registers (the pick), and the
-result against the list. Neither has any cut.
+list one cycle after that, the result against the stage 2 registers (the pick, and under
+MAX_MIN the run with the largest minimum), and the result against the list. Neither has any cut.
 Requests have any number of valid residents, sizes from 1 to SB_LINES, packed, even or
 random holes, and any way numbering. The test sends 40,000 requests on seed 11 with random
 idle cycles and reports one check per request and property.
 
-On the unchanged selector the test passes 253,430 checks in about two seconds: 40,000
+On the unchanged selector the test passes 253,430 checks in about three seconds: 40,000
 non-overlap, 6,626 MAX_MIN, 6,804 LRU_EXPAND, and 40,000 each for the positions, the list,
 the stage 2 registers, the pick and the result against the list. The stage 2 check
-includes the expansion and MAX_MIN contracts that are not proved.
+includes the expansion and MAX_MIN contracts that are not proved (``choice_lru_ok`` and
+``choice_max_min_ok``), and the step facts that ``choice_steps`` proves.
 
 Deliberate test bugs
 ====================
@@ -360,5 +471,8 @@ Bug  Change                                         Effect                Proof 
      ``result.way = WAY_W'(i + 1)``                 surviving way         fails (14 s)
 ===  =============================================  ====================  ======================  ===========
 
-Bug 2 is found only by a whole-selector task, because ``a_max_min_kept`` has no stage
-proof. Bug 1 also fails ``overlap_max_min`` (22 s), and bug 3 also fails ``lru`` (21 s).
+Bug 2 was found first by the whole-selector task ``max_min`` and is now also found by
+``result_best_run``, which fails in 16 s. Bug 1 also fails ``overlap_max_min`` (22 s), and
+bug 3 also fails ``lru`` (21 s). ``choice_steps`` still passes with bug 3, because the
+steps stay in order, and it fails in 12 s when ``left_pos[j]`` is computed from
+``NUM_W'(j) - 2'd2`` in place of ``NUM_W'(j) - 1'b1``.

@@ -14,8 +14,10 @@ result_hole stage comb choice_cut
 result_lru stage comb choice_cut
 result_max_min stage comb choice_cut
 result_max_avg stage comb choice_cut
+result_best_run stage comb choice_cut
 order_match stage comb choice_cut
 order_runs glue comb
+choice_steps stage comb list_cut
 pipeline_lru stage list_cut
 transfer stage
 glue_overlap glue comb
@@ -68,7 +70,9 @@ result_hole: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f r
 result_lru: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=0
 result_max_min: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=2
 result_max_avg: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=1
+result_best_run: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G POLICY=2 -G PART=3
 order_match: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=4 -G PART=2
+choice_steps: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=3 -G PART=5
 order_runs: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G STEP=2
 pipeline_lru: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=2 -G POLICY=0
 transfer: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=5

@@ -457,11 +457,9 @@ package plc_vsel_props_pkg;
     return ok;
   endfunction
 
-  // Check every expansion from the least recent resident that covers the block clears it
-  function automatic logic choice_lru_ok(sorted_t list, choice_t choice, int only = -1);
-    logic              ok;
-    logic [SLOT_W+1:0] span;
-    logic [  TAGS-1:0] mask;
+  // Check the step order and masks that the expansion result relies on
+  function automatic logic choice_steps_ok(sorted_t list, choice_t choice);
+    logic ok;
 
     ok = 1'b1;
     for (int j = 1; j < TAGS; j++) begin
@@ -473,6 +471,18 @@ package plc_vsel_props_pkg;
       if (NUM_W'(a) < list.count) begin
         ok = ok && choice.left_mask[a] != '0;
       end
+    end
+    return ok;
+  endfunction
+
+  // Check every expansion from the least recent resident that covers the block clears it
+  function automatic logic choice_lru_ok(sorted_t list, choice_t choice, int only = -1);
+    logic              ok;
+    logic [SLOT_W+1:0] span;
+    logic [  TAGS-1:0] mask;
+
+    ok = 1'b1;
+    for (int a = 0; a < TAGS; a++) begin
       for (int b = 0; (only < 0 || only == a) && a + b < TAGS; b++) begin
         span = (SLOT_W + 2)'(choice.left_reach[a]) + (SLOT_W + 2)'(choice.right_reach[b]);
         mask = choice.left_mask[a] | choice.right_mask[b];
@@ -599,6 +609,26 @@ package plc_vsel_props_pkg;
       end
     end
     return picked;
+  endfunction
+
+  // Check MAX_MIN takes a candidate run whose minimum rank no other candidate exceeds
+  function automatic logic result_best_ok(choice_t choice, vsel_result_t res);
+    logic best;
+    logic top;
+
+    if (choice.count == '0 || (choice.any_free && choice.fit != '0)) return 1'b1;
+    best = 1'b0;
+    for (int i = 0; i < TAGS; i++) begin
+      if (choice.cand[i] && res.evict == choice.run_mask[i] &&
+          res.place == choice.run_place[i]) begin
+        top = 1'b1;
+        for (int j = 0; j < TAGS; j++) begin
+          if (choice.cand[j] && choice.run_min[j] > choice.run_min[i]) top = 1'b0;
+        end
+        best = best || top;
+      end
+    end
+    return best;
   endfunction
 
 endpackage

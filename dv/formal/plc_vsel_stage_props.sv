@@ -9,7 +9,8 @@ module plc_vsel_stage_props
     // 3 stage 2 inputs, 4 result, 5 register transfer
     parameter int STAGE  = 1,
     // Contract part to check (0 for all). Stage 1: 1 head, 2 entries, 3 order.
-    // Stage 3: 1 gaps, 2 runs, 3 expansion, 4 MAX_MIN. Stage 4: 1 holes only, 2 run order.
+    // Stage 3: 1 gaps, 2 runs, 3 expansion, 4 MAX_MIN, 5 expansion steps. Stage 4: 1 holes
+    // only, 2 run order, 3 best MAX_MIN run.
     parameter int PART   = 0,
     // List entry, stage 2 gap, run or expansion to check (-1 for all)
     parameter int INDEX  = -1,
@@ -213,6 +214,7 @@ module plc_vsel_stage_props
       if (PART == 0 || PART == 1) a_choice_fit : assert (choice_fit_ok(list, choice_next, INDEX));
       if (PART == 0 || PART == 2) a_choice_run : assert (choice_run_ok(list, choice_next, INDEX));
       if (PART == 0 || PART == 3) a_choice_lru : assert (choice_lru_ok(list, choice_next, INDEX));
+      if (PART == 0 || PART == 5) a_choice_steps : assert (choice_steps_ok(list, choice_next));
       if (PART == 0 || PART == 4) begin
         a_choice_max_min : assert (choice_max_min_ok(list, choice_next));
       end
@@ -237,7 +239,7 @@ module plc_vsel_stage_props
       if (POLICY >= 0) assume (choice.policy == policy_e'(POLICY));
     end
 
-    // The expansion needs these parts of its contract, which is not proved, so they are
+    // The expansion needs these parts of its contract, which choice_steps proves. They are
     // taken only when the whole expansion result is checked.
     if (POLICY == 0 && PART != 1) begin : g_expansion
       always_comb begin
@@ -278,6 +280,8 @@ module plc_vsel_stage_props
     always_comb begin
       if (PART == 2) begin
         a_order_match : assert (runs_compared(choice, dut.u_place.run_beats));
+      end else if (PART == 3) begin
+        a_best_run : assert (result_best_ok(choice, dut.u_place.result));
       end else if (PART != 1 || hole) begin
         a_result_pick : assert (result_pick_ok(choice, dut.u_place.result));
       end

@@ -168,6 +168,8 @@ module plc_vsel_stage_sva
       list_q[0], choice
   ) && choice_run_ok(
       list_q[0], choice
+  ) && choice_steps_ok(
+      list_q[0], choice
   ) && choice_lru_ok(
       list_q[0], choice
   ) && choice_max_min_ok(
@@ -178,11 +180,13 @@ module plc_vsel_stage_sva
     $display("ERROR: stage 2 does not match the list: list %p stage 2 %p", list_q[0], choice);
   end
 
-  // Check the result is a stage 2 candidate
+  // Check the result is a stage 2 candidate, and under MAX_MIN one with the largest minimum
   a_result_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r2_valid_q |=> valid_o && result_pick_ok(
       $past(choice), result_o
-  ))
+  ) && ($past(choice.policy) != POLICY_MAX_MIN || result_best_ok(
+      $past(choice), result_o
+  )))
   else begin
     failures++;
     $display("ERROR: result is no candidate: stage 2 %p result %p", $past(choice), result_o);

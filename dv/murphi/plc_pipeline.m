@@ -19,8 +19,8 @@ const
   -- Writes go to the first WRITE_SBS super-blocks of set 0.
   WRITE_SBS : 2;
 
-  -- Set to 0 to leave out early predictor updates or policy markers, which keeps the
-  -- one-set run short. Each is needed by the update order and policy capture checks.
+  -- Set to 0 to leave out early predictor updates or policy markers. The update order and
+  -- policy capture checks need them.
   EARLY_UPDATES : 1;
   POLICY_MARKERS : 1;
 
