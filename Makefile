@@ -76,7 +76,8 @@ FORMAL_TASKS := positions list_head list_entries list_order \
 	$(foreach i,$(FORMAL_INDICES),choice_fit_$(i)) \
 	$(foreach i,$(FORMAL_INDICES),choice_run_$(i)) \
 	$(foreach i,$(FORMAL_INDICES),pick_$(i)) \
-	result_hole result_lru result_max_min result_max_avg result_best_run order_match order_runs choice_steps pipeline_lru transfer glue_overlap glue_kept \
+	$(foreach i,$(FORMAL_INDICES),glue_overlap_$(i)) \
+	result_hole result_lru result_max_min result_max_avg result_best_run order_match order_runs choice_steps pipeline_lru transfer glue_kept \
 	cover_hole overlap_lru overlap_max_avg overlap_max_min max_min lru cover
 FORMAL_JOBS ?= 2
 

@@ -6,7 +6,7 @@ list_head stage comb sort_cut
 list_entries stage comb sort_cut
 list_order stage comb sort_cut
 --pycode-begin--
-for part, tags in (("choice_fit", "stage comb list_cut"), ("choice_run", "stage comb list_cut"), ("pick", "glue comb")):
+for part, tags in (("choice_fit", "stage comb list_cut"), ("choice_run", "stage comb list_cut"), ("pick", "glue comb"), ("glue_overlap", "glue comb")):
   for index in range(8):
     output(f"{part}_{index} {tags} indexed")
 --pycode-end--
@@ -20,7 +20,6 @@ order_runs glue comb
 choice_steps stage comb list_cut
 pipeline_lru stage list_cut
 transfer stage
-glue_overlap glue comb
 glue_kept glue comb
 cover_hole whole
 overlap_lru overlap whole
@@ -62,6 +61,8 @@ if "indexed" in tags:
   part, index = task.rsplit("_", 1)
   if part == "pick":
     output(f"read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G STEP=1 -G INDEX={index}")
+  elif part == "glue_overlap":
+    output(f"read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G CHECK_KEPT=0 -G INDEX={index}")
   else:
     stage, number = {"list_order": (1, 3), "choice_fit": (3, 1), "choice_run": (3, 2)}[part]
     output(f"read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE={stage} -G PART={number} -G INDEX={index}")
@@ -76,7 +77,6 @@ choice_steps: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f 
 order_runs: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G STEP=2
 pipeline_lru: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=2 -G POLICY=0
 transfer: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_stage_props.sv --top plc_vsel_stage_props --unroll-limit=100000 -G STAGE=5
-glue_overlap: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G CHECK_KEPT=0
 glue_kept: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_vsel_glue_props.sv --top plc_vsel_glue_props --unroll-limit=100000 -G CHECK_OVERLAP=0
 cover_hole: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_victim_sel_props.sv --top plc_victim_sel_props -G CHECK_MAX_MIN=0 -G CHECK_LRU=0 -G SIZE=0 -G SORTED=0
 overlap_lru: read_slang -DPLC_TAGS=8 +incdir+rtl/include rtl/pkg/plc_pkg.sv -f rtl/victim_sel/victim_sel.f dv/formal/plc_vsel_props_pkg.sv dv/formal/plc_victim_sel_props.sv --top plc_victim_sel_props -G CHECK_MAX_MIN=0 -G CHECK_LRU=0 -G POLICY=0 -G SIZE=32 -G SORTED=1

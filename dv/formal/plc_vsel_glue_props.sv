@@ -11,8 +11,9 @@ module plc_vsel_glue_props
     parameter bit CHECK_KEPT    = 1'b1,
     // Fixed policy for step 1 (-1 for any)
     parameter int POLICY        = -1,
-    // Stage 2 gap and run joined by step 1
-    parameter int INDEX         = 0
+    // Stage 2 gap and run joined by step 1, or the way whose clearance step 0 checks (-1 for
+    // every way)
+    parameter int INDEX         = -1
 ) (
     input vsel_req_t    req_i,
     input sorted_t      list_i,
@@ -48,9 +49,11 @@ module plc_vsel_glue_props
     // Check the request-level properties follow
     always_comb begin
       if (CHECK_OVERLAP) begin
-        a_no_overlap : assert (placed_clear(req_i, result_i));
-        a_evict_valid : assert ((result_i.evict & ~req_i.valid) == '0);
-        a_way_free : assert (way_ok(req_i, result_i));
+        a_no_overlap : assert (placed_clear(req_i, result_i, INDEX));
+        if (INDEX <= 0) begin
+          a_evict_valid : assert ((result_i.evict & ~req_i.valid) == '0);
+          a_way_free : assert (way_ok(req_i, result_i));
+        end
       end
       if (CHECK_KEPT) begin
         a_lru_kept :

@@ -97,12 +97,12 @@ package plc_vsel_props_pkg;
   endfunction
 
   // Check the placed block against every surviving resident
-  function automatic logic placed_clear(vsel_req_t req, vsel_result_t res);
+  function automatic logic placed_clear(vsel_req_t req, vsel_result_t res, int only = -1);
     logic ok;
 
     ok = 1'b1;
     for (int i = 0; i < TAGS; i++) begin
-      if (req.valid[i] && !res.evict[i]) begin
+      if ((only < 0 || only == i) && req.valid[i] && !res.evict[i]) begin
         ok = ok && (SLOT_W + 1)'(slot_dist(res.place, req.start[i])) >= req.need;
         ok = ok && (SLOT_W + 1)'(slot_dist(req.start[i], res.place)) >= req.size[i];
       end
