@@ -129,6 +129,7 @@ type
     attachWrite : array [LineId] of boolean;
     attached : AttachCount;
     reserved : boolean;
+    recorded : boolean;
     slot : UpdateIdx;
     ahead : UpdateLen;
     behind : boolean;
@@ -428,6 +429,13 @@ begin
 end;
 
 -- Fill the entry's update record and forward its layout into every stage of the set
+procedure ForwardLayout(st : SetId);
+begin
+  for i : StageId do
+    if i >= 2 & pipe[i].valid & pipe[i].set = st then pipe[i].view := sram[st]; end;
+  endfor;
+end;
+
 procedure WriteLayout(st : SetId; reserved : boolean; slot : UpdateIdx; ahead : UpdateLen);
 begin
   if reserved then
@@ -435,9 +443,7 @@ begin
   else
     PushUpdate(true, ahead);
   end;
-  for i : StageId do
-    if i >= 2 & pipe[i].valid & pipe[i].set = st then pipe[i].view := sram[st]; end;
-  endfor;
+  ForwardLayout(st);
 end;
 
 -- Write the oldest record to the predictor table, never past an unfilled one
@@ -454,7 +460,10 @@ begin
     updateLen := updateLen - 1;
     undefine update[updateLen];
     if place.valid then
-      if place.reserved then
+      if place.reserved & place.slot = 0 then
+        place.reserved := false;
+        place.recorded := true;
+      elsif place.reserved then
         place.slot := place.slot - 1;
       elsif place.ahead > 0 then
         place.ahead := place.ahead - 1;
@@ -475,7 +484,7 @@ function UpdatesAhead() : UpdateLen;
 var n : UpdateLen;
 begin
   n := updateLen;
-  if place.valid & !place.reserved then n := n + 1; end;
+  if place.valid & !place.reserved & !place.recorded then n := n + 1; end;
   if dec.valid & !dec.reserved then n := n + 1; end;
   return n;
 end;
@@ -486,12 +495,12 @@ begin
 end;
 
 -- A request over the attach limit waits in stage 3 as a non-attacher, so it does not hold
--- up the placement.
+-- up the placement. Nor does an attacher in stage 3 behind another request in stage 4,
+-- which may itself wait for the placement to finish (a block miss of another set).
 function AttachInFlight() : boolean;
-var s4 : boolean;
 begin
-  s4 := pipe[4].valid & IsAttach(pipe[4]);
-  return s4 | (pipe[3].valid & IsAttach(pipe[3]) & place.attached + (s4 ? 1 : 0) < ATTACH);
+  if pipe[4].valid then return IsAttach(pipe[4]); end;
+  return pipe[3].valid & IsAttach(pipe[3]) & place.attached < ATTACH;
 end;
 
 function PlaceFits() : boolean;
@@ -600,6 +609,7 @@ begin
   endfor;
   if x.kind = P_WRITE then place.state[x.line] := DIRTY; end;
   place.attached := 0;
+  place.recorded := false;
   place.slot := 0;
   place.ahead := 0;
 
@@ -1007,9 +1017,19 @@ end;
 
 -- Placement, decision and policy marker
 
+-- The slice fills the reserved record as soon as the layout is built, ahead of the
+-- placement, because an attacher may wait for room in the update queue while the placement
+-- waits for the attacher.
+rule "placement fills its update record"
+  place.valid & place.reserved & !update[place.slot].filled
+==>
+begin
+  update[place.slot].filled := true;
+end;
+
 rule "placement writes the layout"
   place.valid & !AttachInFlight() & holdLen < HOLD_ENTRIES & PlaceFits()
-    & (place.reserved | updateLen < UPDATES)
+    & (place.reserved | place.recorded | updateLen < UPDATES)
 ==>
 var t : TagSet;
     n : SbId;
@@ -1052,7 +1072,11 @@ begin
   assert !place.behind "placement handed off ahead of an older decision";
   PushMshr(place.mshr);
   PushHold(place.set, place.sb, place.line, place.mshr);
-  WriteLayout(place.set, place.reserved, place.slot, place.ahead);
+  if place.recorded then
+    ForwardLayout(place.set);
+  else
+    WriteLayout(place.set, place.reserved, place.slot, place.ahead);
+  end;
   if dec.valid then dec.behind := false; end;
 
   -- Start the marker value afresh, because only a change since the capture matters

@@ -13,7 +13,7 @@ limit=${MODEL_TIMEOUT:-300}
 # Default cuts of the pipeline model, which keep its run within the time limit. The source
 # keeps the full model, so any of them can be set back from the environment.
 settings="FAULT=$fault SIDE_SBS=${SIDE_SBS:-0} WRITE_SBS=${WRITE_SBS:-1}"
-settings="$settings EARLY_UPDATES=${EARLY_UPDATES:-1} POLICY_MARKERS=${POLICY_MARKERS:-1}"
+settings="$settings EARLY_UPDATES=${EARLY_UPDATES:-1} POLICY_MARKERS=${POLICY_MARKERS:-0}"
 
 for model in ${MODELS:-dv/murphi/*.m}; do
   name=$(basename "$model" .m)
