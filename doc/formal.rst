@@ -159,9 +159,12 @@ The proofs compose as follows for a request that is valid in cycle t.
    pick contract names some gap or run under MAX_MIN and MAX_AVG, and some gap under
    LRU_EXPAND when a tag is free and a gap fits, so the eight tasks together cover those
    results. They have no selector logic.
-#. ``glue_overlap`` proves that these list-level properties imply the request-level ones
-   for any request the list matches, and ``glue_kept`` does the same for
-   ``a_lru_kept``. Neither has selector logic.
+#. ``glue_overlap_<k>`` proves that these list-level properties imply ``a_no_overlap`` for
+   way ``k`` of any request the list matches, and ``glue_overlap_0`` also proves
+   ``a_evict_valid`` and ``a_way_free``. The eight tasks together cover every way.
+   ``glue_kept`` does the same for ``a_lru_kept``. None of them has selector logic, and
+   the join was split by way because in one problem it ran past the 600 s limit on a
+   loaded machine.
 
 ``pipeline_lru`` proves ``a_lru_kept`` over the list across stages 2 and 3 together, from
 the stage 1 registers cut as in step 4, and is joined to the request by ``glue_kept``.
@@ -212,7 +215,7 @@ Task                    Mode      Checks
                                   checks
 ``pipeline_lru``        prove, 5  ``a_lru_kept`` over the list
 ``transfer``            prove, 3  register transfer and valid bits
-``glue_overlap``        bmc, 1    list to request for the placement checks
+``glue_overlap_<k>``    bmc, 1    list to request for the placement checks of way ``k``
 ``glue_kept``           bmc, 1    list to request for ``a_lru_kept``
 ``cover_hole``          cover, 6  the whole selector reaches a placement into a hole and an
                                   eviction, with any layout
@@ -435,7 +438,7 @@ Deliberate test bugs
 
 Each proof in the table below was shown to fail on a copy of the selector with one line
 changed. ``list_order``, ``result_lru``, the gap and run tasks other than index 0, and the
-lemmas without selector logic (``pick_<k>``, ``glue_overlap`` and ``glue_kept``) were not
+lemmas without selector logic (``pick_<k>``, ``glue_overlap_<k>`` and ``glue_kept``) were not
 run against a bug. Bug 4 could not be reached under the whole-selector cuts and is now
 found by ``choice_fit_0``. These bugs are deliberate test bugs. They exist only in that copy and never in the repository. To
 repeat one, you copy ``rtl/victim_sel``, change the line and point the ``rtl/victim_sel``

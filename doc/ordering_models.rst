@@ -13,7 +13,7 @@ Running the models
 ==================
 
 You run both models with ``make model``. For each model X the target copies
-``dv/murphi/X.m`` to ``build/model/X.m`` with the ``FAULT`` constant set, and runs::
+``dv/murphi/X.m`` to ``build/model/X.m`` with its constants set, and runs::
 
    rumur --threads 2 --output build/model/X.c build/model/X.m
    cc -O2 -mcx16 -o build/model/X build/model/X.c -lpthread
@@ -21,14 +21,26 @@ You run both models with ``make model``. For each model X the target copies
 
 You can pick the fault with ``FAULT=n`` and the models with ``MODELS`` (for example
 ``FAULT=5 MODELS=dv/murphi/plc_pipeline.m make model``). A verifier that runs longer than
-``MODEL_TIMEOUT`` seconds (1800 by default) is stopped, and the target fails. By default
-the pipeline model takes requests to set 0 only (``SIDE_SBS`` 0), which runs in a few
-minutes but leaves out every request that passes an entry in flight. With
-``SIDE_SBS=1`` set 1 also takes reads. That run did not finish in an hour (see Results),
-so give a larger ``MODEL_TIMEOUT`` with it.
+``MODEL_TIMEOUT`` seconds (300 by default) is stopped, and the target fails, because a
+model that does not finish is not a pass.
+
+The sources hold the full models. To keep each run within five minutes, the target cuts
+the pipeline model down with the constants below, and you can set each one back from the
+environment (for example ``SIDE_SBS=1 WRITE_SBS=2``). The full runs do not finish within
+the limit (see Results).
+
+================  =======  ========================================================
+Constant          Default  Meaning
+================  =======  ========================================================
+``SIDE_SBS``      0        Super-blocks of set 1 that take reads (1 in the source)
+``WRITE_SBS``     1        Super-blocks of set 0 that take writes (2 in the source)
+``EARLY_UPDATES`` 1        Hits may queue an early predictor update
+``POLICY_MARKERS`` 0       A policy marker may pass a placement (1 in the source)
+================  =======  ========================================================
 
 A model passes when the verifier prints ``No error found``. Any failed assertion or
-invariant, a read of an undefined value or a deadlock ends the run with a trace.
+invariant, a read of an undefined value or a deadlock ends the run with a trace, and the
+target fails. A run with a ``FAULT`` set is expected to fail in this way.
 
 Each model has a constant ``FAULT``, 0 by default. Setting it to another value takes one
 rule out, so that you can replay the case that the rule prevents. The cases are listed in
@@ -78,27 +90,50 @@ tag state, so the pipeline timing is left to the second model.
      - 2
      - A far write waits for the B of every older far write of its line
    * - Upstream requests
-     - 3 in flight, 4 decisions per run
+     - 3 in flight, 3 decisions per run
      - Reads, partial and full writes, flush steps
+   * - Far read errors
+     - 1 per run, on the observed line
+     - Failed line answered SLVERR, kept by line address until the repair step, dropped
+       from the write-back of every eviction, repair step of the failed miss
 
 Both memories are unordered. A near access takes effect when it completes, so a read and
 a write of one slot can complete in either order unless the scheduler orders them. Far
 reads and far writes complete in any order.
 
 Only one line, the observed line, carries data values (0 or 1). Every other line always
-holds 0. The run starts once with each of the four lines observed, which covers every
-line position without multiplying the states by every line in flight.
+holds 0. The run starts once with each line of super-block 0 observed, which covers every
+line position without multiplying the states by every line in flight. Super-block 1 is
+never observed, because the two super-blocks are interchangeable: both start absent, and
+every rule treats a super-block and the other one alike, so a run that observes
+super-block 1 reaches the same states with the two swapped.
+
+A decision that fetches the observed line can also mark that far read as failed, once per
+run. The line is failed from that decision, as the Slice Interface states, so the failure
+is fixed when the miss is decided rather than when the far response arrives. A failed
+fill writes a value that no request wrote (2) into the slot. While the line is failed, a
+hit on it is answered SLVERR: a read returns no checked data, and a partial write changes
+no data but makes the line dirty. A full write replaces the line and ends the failure. A
+miss on the line after its super-block was evicted fetches it again and is served
+normally. The failure is kept by line address, so it also covers a hit on such a fetched
+line, until the repair step. Every eviction drops the failed line from its write-back,
+unless a later miss fetched it again or a full write replaced it. The MSHR of the failed
+miss leaves a repair record when it retires, and the repair step then evicts the
+super-block, if it is resident, and ends the failure. Like a flush step, it takes a victim
+record when the super-block has dirty lines, but it does not count as a decision.
 
 The miss and write-back engines take every step as soon as their rules allow it, while
 requests, flush steps, near completions, far write responses and hold releases happen in
 any order. Taking an allowed step later can only delay it, because each engine step is
 already gated by the chain or by the far-side rules.
 
-A run is a sequence of at most four decisions (requests or flush steps) from reset. When
-the budget is spent and everything has drained, the model starts again. A state that
-cannot drain after the last decision has no move left and is reported as a deadlock, so
-the deadlock check also proves that everything drains. Four decisions are enough for
-every review case below.
+A run is a sequence of at most three decisions (requests or flush steps) from reset,
+plus the repair step of a failed miss. When the budget is spent, the repair step is
+decided and everything has drained, the model starts again. A state that cannot drain
+after the last decision has no move left and is reported as a deadlock, so the deadlock
+check also proves that everything drains. Three decisions are enough for every review
+case below and for both failed-line cases. The model held four decisions before far read
+errors were added, and with errors that run takes longer than the five-minute limit.
 
 Pipeline model
 ==============
@@ -137,12 +172,18 @@ cannot raise ``op_ready`` before it is in the chain.
 While the placement is in flight, a request to a footprint line of the new super-block
 other than the demanded line attaches. It passes stage 3, finds the new MSHR in the CAM and
 is held on it at stage 4. A write merges its line state into the placement entry, and the
-request queues a filled update record behind the reserved one. At most ``HOLD_ENTRIES`` / 2
-requests attach to one placement, and the placement waits while an attacher is in stage 3
-or 4. Every other request to the set waits in stage 3, and stage 4 is left empty behind
-it. Requests to the other set pass. A policy marker rule can change the policy at any time
-while a placement is in flight. Only a change since the capture matters, so the policy
-starts again from one value after each placement.
+request queues a filled update record behind the reserved one. The placement fills its
+reserved record in any cycle before it writes the layout, as the slice does once the
+layout is built. At most ``HOLD_ENTRIES`` / 2
+requests attach to one placement, and the placement waits while an attacher is in stage 4,
+or in stage 3 with stage 4 empty. A request to a footprint line over that limit is not an
+attacher. Every other
+request to the set waits in stage 3, and stage 4 is left empty behind it. Requests to the
+other set pass. A policy marker rule can change the policy once while a placement is in
+flight. Only a change since the capture matters, so the policy starts again from one
+value after each placement, and a second change is not taken, because a marker that
+toggles the policy back and forth would keep a stuck placement from being reported as a
+deadlock.
 
 A block miss is decided off the main path as well. It leaves stage 4 for the decision
 entry once the issue slot is empty and neither a placement nor another decision is in
@@ -213,6 +254,11 @@ Properties
    * - Messages
      - Message
      - A near response that no queue entry expects fails an assertion.
+   * - Failed lines
+     - Message
+     - No far write carries the data of a failed fill. Once drained, far memory holds the
+       latest write of a failed line that is resident, and the dirty-line check above
+       covers a line that was fetched again.
 
 Results
 =======
@@ -435,6 +481,40 @@ MSHR idle, and an MSHR is idle for at least one cycle between retirement and
 reallocation. ``m5_reuse`` forces the case as far as the ports allow, and a copy without
 the fix stops it on the ``a_near_kept`` assertion.
 
+The pipeline model had a deadlock of its own that its runs did not report. A request to a
+footprint line over the attach limit waits in stage 3, and the placement waited for it as
+if it were an attacher, while it waited for the layout. The policy marker rule could
+toggle the policy forever in that state, so the state was never a stutter, and the
+deadlock showed only once a cut run left the markers out
+(``murphi_pipe_attach_limit.md``). The model now counts a request in stage 3 as an
+attacher only while it can still attach, as ``plc_tag_attach`` does in the slice, and
+takes at most one marker per placement. No test sends more than ``HOLD_ENTRIES`` / 2
+footprint requests during one placement, so the slice is not checked in this case.
+
+With the markers limited, a two-set run found a second deadlock of the same kind
+(``murphi_pipe_attach_behind_block_miss.md``). A block miss of set 1 waited in stage 4 for
+the placement of set 0, an attacher of that placement waited in stage 3 behind it, and the
+placement waited for the attacher. The placement now waits for a stage 3 attacher only
+while stage 4 is empty. The slice is not affected, as read from the RTL: a structural
+decision waits in S3 for ``dec_start``, so the attacher behind it is still in S2, and
+``place_finish`` waits only for an attacher in S3.
+
+A third deadlock of the model came next in the same run. The placement filled its
+reserved update record only when it wrote the layout, so an early update from a hit of
+the other set filled the queue, the attacher in stage 4 waited for room, and the
+placement waited for the attacher. The slice fills the record as soon as the layout is
+built, ahead of the placement, for this reason (``plc_tag_place``), and the model now
+does the same.
+
+The far read error rules of the Slice Interface hold in the message model: a failed line
+answered SLVERR until a full write or the repair step, failures kept by line address
+across an early eviction, the failed line dropped from the write-back of every eviction,
+and a line fetched again by a later miss written back, by the repair step too. Each
+rule taken out is found. Keeping the failed line in the write-back sends the failed fill
+data to far memory (FAULT 7), and dropping a line that a later miss fetched again and
+wrote loses that write (FAULT 8), which is the reference model's behaviour listed in the
+known issues.
+
 With every stated rule in place, the models show that the review cases R1 to R4 and the
 two cases of the second review (a younger request overtaking a held one, and younger
 fills taking every far read buffer entry) cannot happen. With each rule taken out, the
@@ -454,7 +534,16 @@ The following choices were made where the rules left room:
 - A flush step evicts one resident.
 - The pipeline model keeps a non-attacher in stage 3, not stage 2, while a placement is in
   flight, and the placement waits while an attacher is in stage 3 or stage 4. An attacher
-  therefore never waits at stage 4 for the start slot.
+  therefore never waits at stage 4 for the start slot. A request in stage 3 counts as an
+  attacher only while it can still attach under the limit, as ``s2_attach_o`` of
+  ``plc_tag_attach`` does in the slice, and only while stage 4 is empty. Behind another
+  request in stage 4 it is decided on the new layout if the placement finishes first.
+- A far read error is fixed when the miss that issues the read is decided, and it fails
+  the observed line only. The slice learns of it when the far response arrives, and
+  requests decided in between are answered as the Slice Interface states, so the model
+  answers them from the decision on.
+- A full write hits only a failed line. Elsewhere a full write that hits is the same as a
+  partial write in the model, which writes the whole line.
 - The pipeline model hands a block miss to the decision entry from stage 4 and keeps the
   younger requests to its set in stage 3, as behind a placement. Only hits for the near
   side enter the issue slot, because held requests go to the hold queue at stage 4.
@@ -466,8 +555,20 @@ Left out
 
 The models leave out the predictor lookup and table contents, the victim ranks and
 thresholds (with two super-blocks a placement never depends on them), the far reads that
-start before the placement and the parked fills, invalidation, errors and repair, reset, upstream R
-and B ordering per ID, and forwarding from the write-back buffer. The message model holds
-one set and checks runs of at most four decisions from reset. The pipeline model has no
-data, no maintenance or repair steps, no writes, relocation or eviction in set 1, and at
-most two requests in flight.
+start before the placement and the parked fills, invalidation, reset, upstream R and B
+ordering per ID, and forwarding from the write-back buffer.
+
+The message model holds one set and checks runs of at most three decisions from reset. It
+has at most one far read error per run, on the observed line, and no near errors or far
+write errors. Because the failure is fixed at the decision, the late arrival of a
+failure at the write-back engine, after a victim group has been taken, is left out.
+Repair records are not kept per MSHR, because with one failure per run no MSHR waits for
+an older repair.
+
+The pipeline model has no data, no errors, no maintenance or repair steps, and at most
+two requests in flight. In the default run of ``make model`` it also has no requests to
+set 1, so every request that passes an entry of another set in flight is left out, no
+writes to super-block 1, and no policy markers, so the placement's policy capture is
+checked only with ``POLICY_MARKERS=1`` (as in the fault runs). Super-block 1 is then never dirty, so a victim group is
+taken only when super-block 0 is evicted. Each of these can be set back (see Running the models),
+but the runs do not finish within the limit.

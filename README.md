@@ -128,7 +128,7 @@ and a far latency of 150 cycles.
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.5 with `NEAR_BATCH` 8, 47.9 with 1 | `make test` (`batching`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
-| Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,498,553 states (pipeline with the decision entry, one set, the default). The two-set pipeline run (`SIDE_SBS=1`) found no error in 80,870,000 states but was stopped before it finished, so it is not a pass | `make model` |
+| Murphi models | No error, no deadlock, each run within five minutes | No error: 342,986 states in 46 s (messages, three decisions, with far read errors and repair) and 1,435,709 states in 106 s (pipeline, one set, writes to super-block 0 only). The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 1,247,956 cells, 315,056 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
@@ -193,12 +193,22 @@ and a far latency of 150 cycles.
   and that a partial write then made dirty in the new residency, is written back before
   the repair step. The RTL writes it back, because the fetch gave it defined data, and
   the reference model drops it like any other failed line. No test reaches the case
-  (`r6_refetch` writes nothing to the failed line in the new residency).
+  (`r6_refetch` writes nothing to the failed line in the new residency). The message
+  model shows that the drop loses a write when the miss that fetches the line again is
+  itself a partial write, which is answered OKAY (Ordering Models, section Findings).
 - `r2_merge_flush` checks that the fill of `S` was still running at the flush step, but
   its far responses are not held, so the case is reached by timing rather than forced.
-- Two properties are still proved only on the cut layouts of the whole-selector tasks:
-  non-overlap of a placement by expansion under LRU_EXPAND and the MAX_MIN protection
-  bound. Their stage contracts did not close within the time limit and are checked without
-  cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
+- Two properties are still proved only on the layouts of the whole-selector tasks (every
+  tag valid, every resident 32 slots long): non-overlap of a placement by expansion under
+  LRU_EXPAND and the MAX_MIN protection bound. For other layouts they rest on a written
+  argument and on the simulation checker, because the stage contracts that remain
+  (`choice_lru_ok`, `choice_max_min_ok`) did not close within the time limit (Victim
+  Selector Proofs, section Remaining cuts).
+- `make model` runs the pipeline model with one set and writes to one super-block, so
+  requests that pass an entry of another set in flight are not checked by its default
+  run (Ordering Models, section Left out).
+- No test sends more than `HOLD_ENTRIES`/2 requests to footprint lines while one
+  placement is in flight. The pipeline model deadlocked in that case until its attach
+  rule was made to match `plc_tag_attach` (Ordering Models, section Findings).
 - The `coverage` and `pnr` targets are not built, so the cover points of the test plan
   are not measured and no layout has been run.
