@@ -16,11 +16,16 @@ package tb_test_pkg;
   `include "tb_tests_decide.svh"
   `include "tb_tests_overlap.svh"
   `include "tb_tests_stage4.svh"
+  `include "tb_tests_cover.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
     tb_test test;
     case (name)
+      "cover_limits": begin
+        tb_cover_limits_test t = new(name, env);
+        test = t;
+      end
       "smoke": begin
         tb_smoke_test t = new(name, env);
         test = t;
@@ -117,6 +122,14 @@ package tb_test_pkg;
         tb_r6_refetch_test t = new(name, env);
         test = t;
       end
+      "r6_evict_full_write": begin
+        tb_r6_evict_full_write_test t = new(name, env);
+        test = t;
+      end
+      "r6_refetch_dirty": begin
+        tb_r6_refetch_dirty_test t = new(name, env);
+        test = t;
+      end
       "err_reset": begin
         tb_err_reset_test t = new(name, env);
         test = t;
@@ -187,6 +200,10 @@ package tb_test_pkg;
       end
       "batching": begin
         tb_batching_test t = new(name, env);
+        test = t;
+      end
+      "batching_rows": begin
+        tb_batching_rows_test t = new(name, env);
         test = t;
       end
       "d1_update_slot": begin
