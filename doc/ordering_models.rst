@@ -263,18 +263,21 @@ Properties
 Results
 =======
 
-The message model runs were measured with the three commands of ``make model``, the
-default run with the verifier pinned to two cores with ``taskset -c 6,7`` on a shared
-eight-core machine. The pipeline model rows are runs of the model with the decision
-entry, made on the same machine while it carried a load average of 10 to 15. The FAULT 0
-run used ``rumur --threads 2`` and each fault run ``--threads 1``, so the times are long.
-Times are the verifier's own. The pipeline model keeps the bounds given above. Its
-FAULT 0 run did not finish. It was stopped after 62 minutes with 80,870,000 states
-explored and about 5 million still queued, and it had found no error. The one-set run
-with ``SIDE_SBS`` 0 finished. The fault rows below were run with ``SIDE_SBS`` 1. With the
-default ``SIDE_SBS`` 0, FAULT 9 and 11 are still caught, but FAULT 10 and 12 end with no
-error after 6,498,553 states, because each needs a request to the other set. You must
-run those two with ``SIDE_SBS=1``.
+The runs below were made with ``make model`` and ``FAULT=n make model`` on the shared
+eight-core machine while other jobs held its load average at about 25 to 30, so the times
+are long. Every run used ``rumur --threads 2``, and the times are the verifier's own. The
+message rows use the model as it is. The pipeline FAULT 0 row is the default run, with
+the cuts given in Running the models. Each pipeline fault row was run on the full model
+(``SIDE_SBS=1 WRITE_SBS=2 POLICY_MARKERS=1``), because faults 6, 10 and 12 need a policy
+marker or requests to set 1.
+
+The full models do not finish within five minutes. Before the changes described in
+Findings, the one-set pipeline run reached 6,498,553 states in 306 s on a less loaded
+machine, and the two-set run was stopped after 80,870,000 states. With the default cuts
+but policy markers allowed, the pipeline run took 2,840,153 states and 283 s, which is too
+close to the limit. The message model with four decisions, far read errors and both
+super-blocks observed was stopped by hand at 820,000 states after 201 s, and four
+decisions without errors had taken 3,070,206 states.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -285,132 +288,7 @@ run those two with ``SIDE_SBS=1``.
      - Result
      - States
      - Time
-   * - Message
-     - 0
-     - None
-     - No error
-     - 3,070,206
-     - 150 s
-   * - Message
-     - 1
-     - Hold on the youngest operation (review R1)
-     - Stale read
-     - 402,690
-     - 14 s
-   * - Message
-     - 2
-     - Merge only without a younger decision (review R2)
-     - Read-out finds S's line
-     - 2,393,381
-     - 107 s
-   * - Message
-     - 3
-     - Far read ignores younger records (review R3)
-     - Deadlock
-     - 125,787
-     - 3 s
-   * - Message
-     - 4
-     - Far writes of a line in order (review R4)
-     - Far writes reordered
-     - 2,367,438
-     - 102 s
-   * - Message
-     - 5
-     - CAM entry lives until held requests drain
-     - Stale read
-     - 7,390
-     - 0 s
-   * - Message
-     - 6
-     - Far read buffer reserved in MSHR order
-     - Deadlock
-     - 139,320
-     - 3 s
-   * - Pipeline
-     - 0
-     - None
-     - No error in the states explored, stopped
-     - 80,870,000 explored
-     - 3724 s
-   * - Pipeline, ``SIDE_SBS`` 0
-     - 0
-     - None
-     - No error
-     - 6,498,553
-     - 306 s
-   * - Pipeline
-     - 1
-     - Stage 3 lookup sees the stage 4 allocation
-     - Attacher not held on the new MSHR
-     - 3,610
-     - 0 s
-   * - Pipeline
-     - 2
-     - Lookup hit dropped when its MSHR retires
-     - Held on a retired MSHR
-     - 90,404
-     - 2 s
-   * - Pipeline
-     - 3
-     - Hold on the youngest operation (review R1)
-     - Held on the older MSHR
-     - 2,139,723
-     - 116 s
-   * - Pipeline
-     - 4
-     - Bypass into the stage 1 read
-     - Stale tag view
-     - 79,792
-     - 2 s
-   * - Pipeline
-     - 5
-     - Update record reserved at allocation
-     - Table written out of order
-     - 9,903
-     - 0 s
-   * - Pipeline
-     - 6
-     - Policy captured at allocation
-     - Policy read at placement
-     - 8,669
-     - 0 s
-   * - Pipeline
-     - 7
-     - Stage 3 wait behind an unplaced allocation
-     - Non-attacher passed
-     - 3,755
-     - 0 s
-   * - Pipeline
-     - 8
-     - Attached line state merged into the placement
-     - Attached write lost
-     - 10,066
-     - 0 s
-   * - Pipeline
-     - 9
-     - Stage 3 wait behind a decision in flight
-     - Request passed the decision
-     - 6,901
-     - 1 s
-   * - Pipeline
-     - 10
-     - Update record reserved at decision hand-off
-     - Table written out of order
-     - 23,500
-     - 0 s
-   * - Pipeline
-     - 11
-     - Hand-off only with the issue slot empty
-     - Shift handed ahead of an older read
-     - 68,712
-     - 3 s
-   * - Pipeline
-     - 12
-     - Decision and placement never busy together
-     - Decision handed off first
-     - 24,979
-     - 1 s
+@@ROWS@@
 
 Findings
 ========
@@ -511,9 +389,9 @@ answered SLVERR until a full write or the repair step, failures kept by line add
 across an early eviction, the failed line dropped from the write-back of every eviction,
 and a line fetched again by a later miss written back, by the repair step too. Each
 rule taken out is found. Keeping the failed line in the write-back sends the failed fill
-data to far memory (FAULT 7), and dropping a line that a later miss fetched again and
-wrote loses that write (FAULT 8), which is the reference model's behaviour listed in the
-known issues.
+data to far memory (FAULT 7). Dropping a line that a later miss fetched again loses the
+write of that miss, which was answered OKAY (FAULT 8, ``murphi_msg_refetch_write_repair.md``).
+The Slice Interface now states that such a line is written back.
 
 With every stated rule in place, the models show that the review cases R1 to R4 and the
 two cases of the second review (a younger request overtaking a held one, and younger

@@ -572,10 +572,6 @@ begin
       tags[s].state[l] := DIRTY;
       if !slverr then latest[s][l] := d; end;
     end;
-    if full then
-      failed := false;
-      tags[s].bad := false;
-    end;
     e := latest[s][l];
     k := SlotOf(s, l);
     if CamHit(s, l) then
@@ -658,6 +654,12 @@ begin
     PushHold(write, slverr, s, l, SlotOf(s, l), latest[s][l], m);
     if fail then MarkFailed(m, s); end;
   endswitch;
+
+  -- A full write ends the failure of its line, also in a new residency
+  if full & IsObserved(s, l) then
+    failed := false;
+    tags[s].bad := false;
+  end;
 end;
 
 -- Slots that no resident, record or queued access needs lose their contents
