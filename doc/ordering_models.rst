@@ -7,7 +7,8 @@ write-back engine, the hold queue and the tag pipeline are written in RTL. The m
 model (``dv/murphi/plc_messages.m``) contains the messages between MSHRs, victim records,
 the hold queue and both memories. The pipeline model (``dv/murphi/plc_pipeline.m``)
 contains the tag pipeline cycle by cycle with the hazard CAM, the hold queue, the set
-chain, the placement entry, the decision entry and the predictor update queue. Both are written for rumur (Debian package ``rumur``).
+chain, the placement entry, the decision entry and the predictor update queue. Both are
+written for rumur (Debian package ``rumur``).
 
 Running the models
 ==================
@@ -153,10 +154,10 @@ near and far memories are left out.
 
 Requests to set 0 are reads and writes of either super-block, and requests to set 1 are
 reads of super-block 0 only (``SIDE_SBS``). Set 1 therefore never relocates, evicts or
-holds a dirty line, and its four layouts keep the state count within reach while a
-request to it can still hit, miss a block or miss its super-block. At most two requests are in flight at once, counting those in the
-pipeline, the decision in flight and a hit in the issue slot. That is enough for every
-two-request race between stages.
+holds a dirty line, and its four layouts keep the state count within reach while a request
+to it can still hit, miss a block or miss its super-block. At most two requests are in
+flight at once, counting those in the pipeline, the decision in flight and a hit in the
+issue slot. That is enough for every two-request race between stages.
 
 A super-block miss is decided in two steps. The allocation takes an MSHR, opens the
 placement entry, reserves an unfilled record at the tail of the update queue and captures
@@ -170,20 +171,18 @@ the demanded request and forwards the new tags into stages 2 to 4 of its set. Th
 cannot raise ``op_ready`` before it is in the chain.
 
 While the placement is in flight, a request to a footprint line of the new super-block
-other than the demanded line attaches. It passes stage 3, finds the new MSHR in the CAM and
-is held on it at stage 4. A write merges its line state into the placement entry, and the
-request queues a filled update record behind the reserved one. The placement fills its
+other than the demanded line attaches. It passes stage 3, finds the new MSHR in the CAM
+and is held on it at stage 4. A write merges its line state into the placement entry, and
+the request queues a filled update record behind the reserved one. The placement fills its
 reserved record in any cycle before it writes the layout, as the slice does once the
-layout is built. At most ``HOLD_ENTRIES`` / 2
-requests attach to one placement, and the placement waits while an attacher is in stage 4,
-or in stage 3 with stage 4 empty. A request to a footprint line over that limit is not an
-attacher. Every other
-request to the set waits in stage 3, and stage 4 is left empty behind it. Requests to the
-other set pass. A policy marker rule can change the policy once while a placement is in
-flight. Only a change since the capture matters, so the policy starts again from one
-value after each placement, and a second change is not taken, because a marker that
-toggles the policy back and forth would keep a stuck placement from being reported as a
-deadlock.
+layout is built. At most ``HOLD_ENTRIES`` / 2 requests attach to one placement, and the
+placement waits while an attacher is in stage 4, or in stage 3 with stage 4 empty. A
+request to a footprint line over that limit is not an attacher. Every other request to the
+set waits in stage 3, and stage 4 is left empty behind it. Requests to the other set pass.
+A policy marker rule can change the policy once while a placement is in flight. Only a
+change since the capture matters, so the policy starts again from one value after each
+placement, and a second change is not taken, because a marker that toggles the policy back
+and forth would keep a stuck placement from being reported as a deadlock.
 
 A block miss is decided off the main path as well. It leaves stage 4 for the decision
 entry once the issue slot is empty and neither a placement nor another decision is in
@@ -363,19 +362,18 @@ The pipeline model had a deadlock of its own that its runs did not report. A req
 footprint line over the attach limit waits in stage 3, and the placement waited for it as
 if it were an attacher, while it waited for the layout. The policy marker rule could
 toggle the policy forever in that state, so the state was never a stutter, and the
-deadlock showed only once a cut run left the markers out
-(``murphi_pipe_attach_limit.md``). The model now counts a request in stage 3 as an
-attacher only while it can still attach, as ``plc_tag_attach`` does in the slice, and
-takes at most one marker per placement. No test sends more than ``HOLD_ENTRIES`` / 2
-footprint requests during one placement, so the slice is not checked in this case.
+deadlock showed only once a cut run left the markers out. The model now counts a request
+in stage 3 as an attacher only while it can still attach, as ``plc_tag_attach`` does in
+the slice, and takes at most one marker per placement. No test sends more than
+``HOLD_ENTRIES`` / 2 footprint requests during one placement, so the slice is not checked
+in this case.
 
-With the markers limited, a two-set run found a second deadlock of the same kind
-(``murphi_pipe_attach_behind_block_miss.md``). A block miss of set 1 waited in stage 4 for
-the placement of set 0, an attacher of that placement waited in stage 3 behind it, and the
-placement waited for the attacher. The placement now waits for a stage 3 attacher only
-while stage 4 is empty. The slice is not affected, as read from the RTL: a structural
-decision waits in S3 for ``dec_start``, so the attacher behind it is still in S2, and
-``place_finish`` waits only for an attacher in S3.
+With the markers limited, a two-set run found a second deadlock of the same kind. A block
+miss of set 1 waited in stage 4 for the placement of set 0, an attacher of that placement
+waited in stage 3 behind it, and the placement waited for the attacher. The placement now
+waits for a stage 3 attacher only while stage 4 is empty. The slice is not affected, as
+read from the RTL: a structural decision waits in S3 for ``dec_start``, so the attacher
+behind it is still in S2, and ``place_finish`` waits only for an attacher in S3.
 
 A third deadlock of the model came next in the same run. The placement filled its
 reserved update record only when it wrote the layout, so an early update from a hit of
@@ -390,7 +388,7 @@ across an early eviction, the failed line dropped from the write-back of every e
 and a line fetched again by a later miss written back, by the repair step too. Each
 rule taken out is found. Keeping the failed line in the write-back sends the failed fill
 data to far memory (FAULT 7). Dropping a line that a later miss fetched again loses the
-write of that miss, which was answered OKAY (FAULT 8, ``murphi_msg_refetch_write_repair.md``).
+write of that miss, which was answered OKAY (FAULT 8).
 The Slice Interface now states that such a line is written back.
 
 With every stated rule in place, the models show that the review cases R1 to R4 and the
@@ -443,10 +441,10 @@ failure at the write-back engine, after a victim group has been taken, is left o
 Repair records are not kept per MSHR, because with one failure per run no MSHR waits for
 an older repair.
 
-The pipeline model has no data, no errors, no maintenance or repair steps, and at most
-two requests in flight. In the default run of ``make model`` it also has no requests to
-set 1, so every request that passes an entry of another set in flight is left out, no
-writes to super-block 1, and no policy markers, so the placement's policy capture is
-checked only with ``POLICY_MARKERS=1`` (as in the fault runs). Super-block 1 is then never dirty, so a victim group is
-taken only when super-block 0 is evicted. Each of these can be set back (see Running the models),
-but the runs do not finish within the limit.
+The pipeline model has no data, no errors, no maintenance or repair steps, and at most two
+requests in flight. In the default run of ``make model`` it also has no requests to set 1,
+so every request that passes an entry of another set in flight is left out, no writes to
+super-block 1, and no policy markers, so the placement's policy capture is checked only
+with ``POLICY_MARKERS=1`` (as in the fault runs). Super-block 1 is then never dirty, so a
+victim group is taken only when super-block 0 is evicted. Each of these can be set back
+(see Running the models), but the runs do not finish within the limit.

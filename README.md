@@ -129,7 +129,7 @@ and a far latency of 150 cycles.
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
-| Murphi models | No error, no deadlock, each run within five minutes | No error: 342,986 states in 46 s (messages, three decisions, with far read errors and repair) and 1,435,709 states in 106 s (pipeline, one set, writes to super-block 0 only). The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
+| Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 1,247,956 cells, 315,056 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
@@ -200,11 +200,13 @@ and a far latency of 150 cycles.
   argument and on the simulation checker, because the stage contracts that remain
   (`choice_lru_ok`, `choice_max_min_ok`) did not close within the time limit (Victim
   Selector Proofs, section Remaining cuts).
-- `make model` runs the pipeline model with one set and writes to one super-block, so
-  requests that pass an entry of another set in flight are not checked by its default
-  run (Ordering Models, section Left out).
+- `make model` runs the pipeline model with one set, writes to one super-block and no
+  policy markers, so requests that pass an entry of another set in flight and the policy
+  capture are not checked by its default run (Ordering Models, section Left out).
 - No test sends more than `HOLD_ENTRIES`/2 requests to footprint lines while one
-  placement is in flight. The pipeline model deadlocked in that case until its attach
-  rule was made to match `plc_tag_attach` (Ordering Models, section Findings).
+  placement is in flight, or a block miss of one set right ahead of an attacher of a
+  placement in another set. The pipeline model deadlocked in both cases until its
+  placement rules were made to match `plc_tag_attach` and `plc_tag_pipe` (Ordering
+  Models, section Findings).
 - The `coverage` and `pnr` targets are not built, so the cover points of the test plan
   are not measured and no layout has been run.
