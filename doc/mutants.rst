@@ -180,8 +180,10 @@ Tests
      - Test
    * - plc_front_end
      - ``dv/unit/front_end``
-   * - plc_resp_sched, plc_resp_order
+   * - plc_resp_sched, plc_resp_order, plc_decode, plc_find_first
      - ``dv/unit/resp_sched``
+   * - plc_attach
+     - ``dv/unit/attach``
    * - plc_csr
      - ``dv/unit/csr``
    * - plc_victim_sel, plc_vsel_*
@@ -196,7 +198,7 @@ Tests
      - ``dv/unit/set_chain``
    * - plc_near_sched
      - ``dv/unit/near_sched``
-   * - plc_tag_*, plc_victim_list, plc_wb_engine, plc_far_sched, plc_slice
+   * - plc_tag_*, plc_victim_list, plc_wb_engine, plc_wb_match, plc_far_sched, plc_slice
      - ``dv/tb +test=random +seed=1``
 
 Results
