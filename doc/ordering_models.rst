@@ -45,8 +45,9 @@ target fails. A run with a ``FAULT`` set is expected to fail in this way.
 
 Each model has a constant ``FAULT``, 0 by default. Setting it to another value takes one
 rule out, so that you can replay the case that the rule prevents. The cases are listed in
-the tables below. Every message model case and pipeline cases 1 to 12 also have a test
-case description in ``dv/tests/cases``.
+the tables below. Message model cases 1 to 6 and pipeline cases 1 to 12 also have a test
+case description in ``dv/tests/cases``. Message model cases 7 and 8, for far read errors,
+do not have one yet.
 
 Message model
 =============
@@ -287,7 +288,138 @@ decisions without errors had taken 3,070,206 states.
      - Result
      - States
      - Time
-@@ROWS@@
+   * - Message
+     - 0
+     - None
+     - No error
+     - 342,984
+     - 58 s
+   * - Message
+     - 1
+     - Hold on the youngest operation (review R1)
+     - Read found another line in its slot
+     - 141,311
+     - 17 s
+   * - Message
+     - 2
+     - Merge only without a younger decision (review R2)
+     - Read-out found another line in its slot
+     - 338,854
+     - 46 s
+   * - Message
+     - 3
+     - Far read ignores younger records (review R3)
+     - Deadlock
+     - 59,104
+     - 4 s
+   * - Message
+     - 4
+     - Far writes of a line in order (review R4)
+     - Far writes of a line completed out of order
+     - 319,848
+     - 37 s
+   * - Message
+     - 5
+     - CAM entry lives until held requests drain
+     - Read found another line in its slot
+     - 13,389
+     - 1 s
+   * - Message
+     - 6
+     - Far read buffer reserved in MSHR order
+     - Deadlock
+     - 65,224
+     - 4 s
+   * - Message
+     - 7
+     - Failed line dropped from every eviction's write-back
+     - Read-out missed the latest write
+     - 74,469
+     - 11 s
+   * - Message
+     - 8
+     - Line fetched again after a failure written back
+     - Invariant "drained row and far memory hold the latest writes"
+     - 253,394
+     - 35 s
+   * - Pipeline, default cuts
+     - 0
+     - None
+     - No error
+     - 1,846,387
+     - 166 s
+   * - Pipeline
+     - 1
+     - Stage 3 lookup sees the stage 4 allocation
+     - Attached request not held on the placement's MSHR
+     - 3,992
+     - 0 s
+   * - Pipeline
+     - 2
+     - Lookup hit dropped when its MSHR retires
+     - Request held on an operation that no longer moves its line
+     - 106,167
+     - 6 s
+   * - Pipeline
+     - 3
+     - Hold on the youngest operation (review R1)
+     - Request held on an older operation than the one moving its line
+     - 2,204,338
+     - 151 s
+   * - Pipeline
+     - 4
+     - Bypass into the stage 1 read
+     - S4 decided on a stale tag view
+     - 73,833
+     - 2 s
+   * - Pipeline
+     - 5
+     - Update record reserved at allocation
+     - Predictor table written out of decision order
+     - 9,904
+     - 0 s
+   * - Pipeline
+     - 6
+     - Policy captured at allocation
+     - Placement used a policy other than the one captured at allocation
+     - 8,488
+     - 0 s
+   * - Pipeline
+     - 7
+     - Stage 3 wait behind an unplaced allocation
+     - Request to the set passed an unplaced allocation
+     - 3,552
+     - 1 s
+   * - Pipeline
+     - 8
+     - Attached line state merged into the placement
+     - Placement lost the line state of an attached write
+     - 10,915
+     - 1 s
+   * - Pipeline
+     - 9
+     - Stage 3 wait behind a decision in flight
+     - Request to the set passed a decision in flight
+     - 3,431
+     - 0 s
+   * - Pipeline
+     - 10
+     - Update record reserved at decision hand-off
+     - Predictor table written out of decision order
+     - 15,841
+     - 1 s
+   * - Pipeline
+     - 11
+     - Hand-off only with the issue slot empty
+     - Operation handed ahead of an older hit of its set in the issue slot
+     - 38,975
+     - 1 s
+   * - Pipeline
+     - 12
+     - Decision and placement never busy together
+     - Decision handed off ahead of an older placement
+     - 15,632
+     - 0 s
 
 Findings
 ========
