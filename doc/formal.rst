@@ -277,7 +277,7 @@ and 2n - 1, and the list contract makes entries n to 2n - 1 repeat entries 0 to 
 * Going up the row from the end of P, the evicted positions P + 1 to Q - 1 come first and
   then Q, because every resident ends before the next one in slot order starts. The start
   of L lies between the end of P and the start of Q, so the two reaches add up to the
-  free distance from the end of P to the start of Q.
+  distance from the end of P to the start of Q.
 * The block starts at the end of P and is ``need`` long, which the span check keeps within
   that distance. Every kept resident lies in positions Q to P going up, which starts at the
   start of Q and ends at the end of P, so none of them meets the block.
