@@ -84,7 +84,7 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
-| `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
+| `make synth` | ASAP7 synthesis, one module at a time, slow-corner timing and a table of cells, flip-flops, macros and worst slack per unit, outside CI |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make formal` and
 `make mutants` in that order. `make test-ref`, `make test-unit` and `make test-top` run one
@@ -133,8 +133,11 @@ and a far latency of 150 cycles.
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` |
 | Cell count, whole slice | None stated | 1,247,956 cells, 315,056 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed) | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed), measured before the predictor, attach and read order changes | `make synth` |
 | Worst paths, whole slice | None stated | The tag pipeline's CAM query through the stage 2 attach decision and the predictor look-up enable into the predictor's forward register, -341.9 ps, 69 logic levels. Every failing endpoint is in `plc_predictor`. The read order of `plc_resp_sched` now has +84.7 ps | `make synth` |
+| Footprint predictor alone | Not negative at 333 MHz | 14,037 cells (20 fakeregfile_128x64), worst slack +1,530.8 ps (`lookup_valid_i` to the history RAM read address) | `syn/synth.sh` with `DESIGN_NAME=plc_predictor` |
+| Response scheduler alone | Not negative at 333 MHz | 100,881 cells (16 fakeregfile_128x64), worst slack +567.2 ps (the read order pick from `head_q` through the issue into `busy_q`) | `syn/synth.sh` with `DESIGN_NAME=plc_resp_sched` |
+| Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
 
@@ -163,10 +166,6 @@ and a far latency of 150 cycles.
   miss also waits while the previous placement is in flight, because there is one
   placement entry. At most 16 requests (half the hold queue) attach to one placement,
   and a request to the demanded line itself never attaches, so it waits for the layout.
-- `plc_attach` synthesized alone (`syn/synth.sh` with `DESIGN_NAME=plc_attach`) has
-  101,143 cells and a worst slack of +65.3 ps, on the path from its rotating pointer
-  through the 160-entry pick to the far read buffer read enable. Inside the slice that
-  enable also drives the buffer address, so the pick may need a register.
 - `placement_overlap` reads its own tag-debug values with a poll loop that stops after
   3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
 - Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
@@ -183,17 +182,19 @@ and a far latency of 150 cycles.
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
   admitted about 2,050 requests.
-- The slice misses 333 MHz in `make synth`: -341.9 ps worst slack, with 21 failing
-  endpoints, all in `plc_predictor`. The path starts at the tag pipeline's CAM query,
-  runs about 1,500 ps through the stage 2 attach decision in `plc_tag_attach` to the
-  predictor look-up enable, and ends at the predictor's forward register, whose compare
-  follows the look-up select of the read index. Timed on the netlist of the previous
-  build, the same endpoint had +130.4 ps. The predictor's RTL did not change, and in the
-  new netlist one unbuffered net inside it takes 656 ps, so the miss comes from how that
-  module was mapped on a path that had little margin. Comparing the merge index with
-  both read indexes ahead of the select would take the look-up enable off the compare,
-  but that change was not made or synthesized. The read order of `plc_resp_sched`, which
-  failed by -166.5 ps in the previous build, now has +84.7 ps.
+- The slice missed 333 MHz in the last complete `make synth`: -341.9 ps worst slack,
+  with 21 failing endpoints, all in `plc_predictor`. The path starts at the tag
+  pipeline's CAM query, runs about 1,500 ps through the stage 2 attach decision in
+  `plc_tag_attach` to the predictor look-up enable, and ends at the predictor's forward
+  register. The merge index is now compared with both read indexes ahead of the look-up
+  select, so the enable only picks one of two compare results. In the predictor
+  synthesized alone, `lookup_valid_i` reaches the forward register 271 ps after the input
+  (728 ps before the change), but it still takes 819 ps to reach the history RAM read
+  address, because the read index fans out to 20 macros. That path is the likely next
+  limit in the slice. The whole slice has not been timed since. The `make synth` run on
+  the predictor change was stopped by the kernel's out-of-memory handler in the Yosys
+  step and was not started again, so the figures of the whole slice above, and the
+  per-unit table that `make synth` now prints, have not been measured on the current RTL.
 - Two properties are still proved only on the layouts of the whole-selector tasks (every
   tag valid, every resident 32 slots long): non-overlap of a placement by expansion under
   LRU_EXPAND and the MAX_MIN protection bound. For other layouts they rest on a written
