@@ -223,6 +223,13 @@ The table below is the outcome of one ``make mutants`` run (the run of ``.ci/run
      - m13, the reset value of a count that is loaded before it is used (reason in
        ``dv/mutants/waivers.tsv``)
 
+After the predictor forward compare, the attach pick and the read order pointer were
+changed, ``bash dv/mutants/run.sh --check`` found all 33 lines in place, so no row left
+the table and no new draw was needed. Of the changed files only ``plc_resp_order`` holds
+a row, and m08 was run again alone (``bash dv/mutants/run.sh m08``): it was killed by an
+assertion, and the run printed ``1 passed, 0 failed``. ``plc_predictor`` and
+``plc_attach`` hold no row. The other rows were not run again after those changes.
+
 Three rows left the table when fixes removed their lines. m11 had first survived the
 miss engine test, which then gained a check on delayed hold inserts and killed it, before
 the retirement rule it tested was replaced. m16 survived because no test sent a read error
