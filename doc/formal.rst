@@ -383,30 +383,33 @@ Results
 =======
 
 The times are the elapsed times that sby reports for each task, measured in one run of
-``time make formal FORMAL_JOBS=3`` while unit tests and simulations of the deliberate test
-bugs below were running on the same 8-core machine. ``result_hole`` was added after that
-run and was measured by hand.
+``time make formal FORMAL_JOBS=2``, which reported 54 passed and 0 failed and took
+25 min 28 s in all. The shared 8-core machine carried a load average of about 28 from
+other jobs during the run, so the times are long.
 
-=======================  ======  ========  ===================  ======  ========
-Task                     Result  Time (s)  Task                 Result  Time (s)
-=======================  ======  ========  ===================  ======  ========
-``positions``            PASS    183       ``result_hole``      PASS    35
-``list_head``            PASS    35        ``result_lru``       PASS    27
-``list_entries``         PASS    418       ``result_max_min``   PASS    31
-``list_order``           PASS    265       ``pipeline_lru``     PASS    68
-``choice_fit_0`` to _7   PASS    29 to 42  ``transfer``         PASS    41
-``choice_run_0`` to _7   PASS    28 to 92  ``glue_overlap``     PASS    243
-``pick_0`` to _7         PASS    8 to 20   ``glue_kept``        PASS    9
-``cover_hole``           PASS    49        ``max_min``          PASS    40
-``overlap_lru``          PASS    47        ``lru``              PASS    47
-``overlap_max_avg``      PASS    72        ``cover``            PASS    42
-``overlap_max_min``      PASS    47
-=======================  ======  ========  ===================  ======  ========
+==========================  ======  ========  ======================  ======  ========
+Task                        Result  Time (s)  Task                    Result  Time (s)
+==========================  ======  ========  ======================  ======  ========
+``positions``               PASS    228       ``result_best_run``     PASS    18
+``list_head``               PASS    42        ``order_match``         PASS    21
+``list_entries``            PASS    523       ``order_runs``          PASS    87
+``list_order``              PASS    351       ``choice_steps``        PASS    11
+``choice_fit_0`` to _7      PASS    27 to 47  ``pipeline_lru``        PASS    97
+``choice_run_0`` to _7      PASS    25 to 92  ``transfer``            PASS    52
+``pick_0`` to _7            PASS    7 to 18   ``glue_kept``           PASS    12
+``glue_overlap_0`` to _7    PASS    9 to 13   ``cover_hole``          PASS    104
+``result_hole``             PASS    24        ``overlap_lru``         PASS    73
+``result_lru``              PASS    29        ``overlap_max_avg``     PASS    107
+``result_max_min``          PASS    30        ``overlap_max_min``     PASS    84
+``result_max_avg``          PASS    28        ``max_min``             PASS    62
+``lru``                     PASS    78        ``cover``               PASS    45
+==========================  ======  ========  ======================  ======  ========
 
-That run of ``make formal`` reported 41 passed and 0 failed and took 14 min 9 s in all. An
-earlier run with the same tasks on a less loaded machine took 8 min 42 s. Note that
-``list_entries`` is the longest task and took 175 s on the less loaded machine, so it is
-the first that would reach the 600 s limit on a busier one.
+The three tasks added in this form take 11 s (``choice_steps``), 18 s
+(``result_best_run``) and 9 to 13 s each (``glue_overlap_<k>``). The join they replace,
+``glue_overlap`` in one problem, timed out at 600 s in the run before on the same loaded
+machine. Note that ``list_entries`` took 523 s, close to the 600 s limit, so it is the
+first task that would fail on a busier machine.
 
 The ``cover_hole`` task reaches one trace for each of: an eviction, and a placement into a
 hole with no eviction and more than two valid residents. The ``cover`` task reaches one

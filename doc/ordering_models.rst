@@ -30,14 +30,14 @@ the pipeline model down with the constants below, and you can set each one back 
 environment (for example ``SIDE_SBS=1 WRITE_SBS=2``). The full runs do not finish within
 the limit (see Results).
 
-================  =======  ========================================================
-Constant          Default  Meaning
-================  =======  ========================================================
-``SIDE_SBS``      0        Super-blocks of set 1 that take reads (1 in the source)
-``WRITE_SBS``     1        Super-blocks of set 0 that take writes (2 in the source)
-``EARLY_UPDATES`` 1        Hits may queue an early predictor update
-``POLICY_MARKERS`` 0       A policy marker may pass a placement (1 in the source)
-================  =======  ========================================================
+==================  =======  ======================================================
+Constant            Default  Meaning
+==================  =======  ======================================================
+``SIDE_SBS``        0        Super-blocks of set 1 that take reads (1 in the source)
+``WRITE_SBS``       1        Super-blocks of set 0 that take writes (2 in the source)
+``EARLY_UPDATES``   1        Hits may queue an early predictor update
+``POLICY_MARKERS``  0        A policy marker may pass a placement (1 in the source)
+==================  =======  ======================================================
 
 A model passes when the verifier prints ``No error found``. Any failed assertion or
 invariant, a read of an undefined value or a deadlock ends the run with a trace, and the
