@@ -69,8 +69,8 @@ guides. All of them are in `doc/`.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and, for the models,
-rumur (Debian package `rumur`). `make elab` and `make synth` also need
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache and, for the
+models, rumur (Debian package `rumur`). `make elab` and `make synth` also need
 OpenROAD-flow-scripts in `FLOW_HOME`, for the ASAP7 RAM macro libraries. Run every target
 from the repository root. Build output goes to `build/`, or to the folder you give in
 `BUILD`.
@@ -79,20 +79,63 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | --- | --- |
 | `make lint` | Checks the generated register files, then Verilator `-Wall` and slang on the default, `tags16`, `sb32` and `small` builds |
 | `make elab` | Yosys reads the simulation and synthesis views of the whole design and checks for latches, loops and bad drivers |
-| `make test` | Reference model self-test, unit testbenches and the top-level regression |
+| `make test` | Reference model self-test, unit testbenches and the top-level regression, built for coverage |
+| `make coverage` | Line, branch and cover point coverage of `rtl/` over the unit testbenches and the top-level regression |
 | `make regs` | Regenerates the register header, the constant package and the register table from `sw/plc_regs.csv` |
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, slow-corner timing and a table of cells, flip-flops, macros and worst slack per unit, outside CI |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make formal` and
-`make mutants` in that order. `make test-ref`, `make test-unit` and `make test-top` run one
-part of the tests. The top-level regression list is `dv/tests/cases/regression.txt`, and
-the tests that are expected to fail are listed with their reason in
-`dv/tests/cases/known_failures.txt`. A listed failure is reported as `KNOWN` and does not
-fail the run. To choose a geometry, pass the defines to the tools (for example
-`+define+PLC_SETS=64`).
+`make test-ref`, `make test-unit` and `make test-top` run one part of the tests. The
+top-level regression list is `dv/tests/cases/regression.txt`, and the tests that are
+expected to fail are listed with their reason in `dv/tests/cases/known_failures.txt`. A
+listed failure is reported as `KNOWN` and does not fail the run. To choose a geometry, pass
+the defines to the tools (for example `+define+PLC_SETS=64`). The builds and runs of
+`make test` are scheduled together, `PAR` at a time, so the tests of a geometry start as
+soon as its build is done. The C++ compiles go through ccache, with the cache in
+`build/ccache`.
+
+### Coverage
+
+Every Verilator build of `make test` is instrumented for line, branch and user coverage
+(`COVERAGE=0` turns this off), and each run writes its own data file under
+`build/coverage/data/`. `make coverage` merges the files with `verilator_coverage` and
+prints the figures of each `rtl/` folder and of the whole RTL, then the count of every
+cover point named `cp_*`. Only passing runs are counted, because a run that ends in
+`$fatal` writes no data, and the listed known failures are named as not counted. When no file under `rtl/` or `dv/` has changed since the last
+`make test`, it reuses that run's data. Otherwise it runs the tests first.
+
+A line is covered when every line point that spans it was hit, as in the annotated
+sources. Verilator places line points only in procedural code, so continuous assignments
+are not counted. The branches are Verilator's branch points, which are both arms of each `if` and
+`?:`. Case items count as line points. The target must reach 90% of lines and 90% of
+branches of `rtl/`, and it fails when:
+
+- a passing run left no data file, or a line of the data cannot be parsed,
+- a run failed that is not a listed known failure,
+- lines or branches of `rtl/` are below 90%,
+- a `cp_*` cover point has a count of 0, or the data holds none, unless the point is
+  listed with its reason in `dv/tests/cases/known_failures.txt` (reported as `KNOWN`),
+- a listed cover point was reached, or is not in the data,
+- an entry of `dv/coverage/exclusions.txt` has no reason or matches no point.
+
+Every exclusion is listed with its reason in `dv/coverage/exclusions.txt`, and nothing else
+is excluded. You can read the annotated sources in `build/coverage/annotated/`, the
+uncovered lines and branches in `build/coverage/uncovered.txt` and an lcov file in
+`build/coverage/merged.info`.
+
+### CI
+
+CI runs `.ci/run`. It installs the Debian packages it uses, starts `make formal` in the
+background and then calls `make lint`, `make elab`, `make test`, `make coverage` and
+`make mutants`. The proofs are started first because they take longest and share no build
+with the other stages. Every stage runs even when an earlier one failed, and each prints
+its wall and CPU time. The run takes `JOBS`, `PAR` and `FORMAL_JOBS` from the environment
+and otherwise sizes them to the machine. The mutant builds run inside their own copy of
+`rtl/` on relative paths, so the repeated baseline builds of tests that share a testbench
+and geometry are served from ccache. A mutated build gains little from the cache, because
+the mutated line changes nearly every generated file (205 of 210 files missed for m20).
 
 ## Repository layout
 
@@ -140,6 +183,8 @@ and a far latency of 150 cycles.
 | Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
+| Line coverage of `rtl/` | At least 90% | 99.1% (1,541 of 1,555 lines) on the 56 passing default-geometry runs alone, without the unit testbenches | `dv/coverage/report.py` on those runs, not `make coverage` to the end |
+| Branch coverage of `rtl/` | At least 90% | 99.0% (1,226 of 1,238 branches) on the same runs | As above |
 
 ## Known issues
 
@@ -171,13 +216,6 @@ and a far latency of 150 cycles.
 - Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
-- A full write to a failed line that is decided after an early eviction of its
-  super-block, while the failed far read is still out, lets that eviction write back the
-  old slot contents of the line (Design Review, row R6). `r6_evict_full_write` (listed)
-  holds the failing far read in the far memory model to force the case, and it fails on
-  every run of the regression: line 7 reaches far memory twice, first from the early
-  eviction with data other than the full write, and `WRITEBACKS` reads one more than the
-  model.
 - `flush_traffic` checks only that some requests are accepted during a maintenance walk,
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
@@ -209,5 +247,8 @@ and a far latency of 150 cycles.
   placement in another set. The pipeline model deadlocked in both cases until its
   placement rules were made to match `plc_tag_attach` and `plc_tag_pipe` (Ordering
   Models, section Findings).
-- The `coverage` and `pnr` targets are not built, so the cover points of the test plan
-  are not measured and no layout has been run.
+- The `pnr` target is not built, so no layout has been run.
+- `cp_placement_run_every_resident` is never reached (listed). A candidate run that
+  holds every resident cannot be scored in any shipped build, because a run over every
+  resident but one already spans at least 192 slots and covers any incoming super-block
+  (Porgy-LLC Test Plan, section Cover points).
