@@ -223,12 +223,22 @@ The table below is the outcome of one ``make mutants`` run (the run of ``.ci/run
      - m13, the reset value of a count that is loaded before it is used (reason in
        ``dv/mutants/waivers.tsv``)
 
-After the predictor forward compare, the attach pick and the read order pointer were
-changed, ``bash dv/mutants/run.sh --check`` found all 33 lines in place, so no row left
-the table and no new draw was needed. Of the changed files only ``plc_resp_order`` holds
-a row, and m08 was run again alone (``bash dv/mutants/run.sh m08``): it was killed by an
-assertion, and the run printed ``1 passed, 0 failed``. ``plc_predictor`` and
-``plc_attach`` hold no row. The other rows were not run again after those changes.
+Two later sets of RTL changes touched ``plc_predictor``, ``plc_attach`` and
+``plc_resp_order`` (timing), and ``plc_wb_engine``, ``plc_mshr_fail``, ``plc_miss_engine``
+and ``plc_slice`` (the late drop of failed lines). After each, ``bash dv/mutants/run.sh
+--check`` printed ``33 passed, 0 failed``, so every line is still in place, no row left
+the table and no new draw was needed. Two of the changed files hold rows:
+
+* m08 (``plc_resp_order``) was run again alone with ``bash dv/mutants/run.sh m08`` after
+  the first set of changes. It was killed by an assertion, and the run printed
+  ``1 passed, 0 failed``.
+* m30 (``plc_wb_engine``) was not run again. Its test is the top-level ``random`` test,
+  whose build had not finished after 20 minutes on the loaded machine when the run was
+  stopped.
+
+The miss engine testbench also changed, and m12 and m13 (``plc_mshr_near``, whose RTL did
+not change) were started against it, but their baseline build had not finished either.
+The other rows were not run again after these changes.
 
 Three rows left the table when fixes removed their lines. m11 had first survived the
 miss engine test, which then gained a check on delayed hold inserts and killed it, before

@@ -173,7 +173,7 @@ and a far latency of 150 cycles.
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass in 25 min 28 s with `FORMAL_JOBS=2` on a loaded machine (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
-| Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived. After the predictor, attach and read order changes every line was still in place, and m08, the only row in a changed file, was killed again; the other rows were not run again | `make mutants`, `bash dv/mutants/run.sh m08` |
+| Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived, in the run before the predictor, attach, read order, write-back and failed-line changes. After them every line was still in place (`--check`), and m08 was killed again. m30, in the changed write-back engine, was not run again, because its top-level build did not finish in time | `make mutants`, `bash dv/mutants/run.sh --check`, `bash dv/mutants/run.sh m08` |
 | Cell count, whole slice | None stated | 1,247,956 cells, 315,056 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed), measured before the predictor, attach and read order changes | `make synth` |
