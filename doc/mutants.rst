@@ -180,8 +180,10 @@ Tests
      - Test
    * - plc_front_end
      - ``dv/unit/front_end``
-   * - plc_resp_sched, plc_resp_order
+   * - plc_resp_sched, plc_resp_order, plc_decode, plc_find_first
      - ``dv/unit/resp_sched``
+   * - plc_attach
+     - ``dv/unit/attach``
    * - plc_csr
      - ``dv/unit/csr``
    * - plc_victim_sel, plc_vsel_*
@@ -196,7 +198,7 @@ Tests
      - ``dv/unit/set_chain``
    * - plc_near_sched
      - ``dv/unit/near_sched``
-   * - plc_tag_*, plc_victim_list, plc_wb_engine, plc_far_sched, plc_slice
+   * - plc_tag_*, plc_victim_list, plc_wb_engine, plc_wb_match, plc_far_sched, plc_slice
      - ``dv/tb +test=random +seed=1``
 
 Results
@@ -220,6 +222,23 @@ The table below is the outcome of one ``make mutants`` run (the run of ``.ci/run
    * - survived, waived
      - m13, the reset value of a count that is loaded before it is used (reason in
        ``dv/mutants/waivers.tsv``)
+
+Two later sets of RTL changes touched ``plc_predictor``, ``plc_attach`` and
+``plc_resp_order`` (timing), and ``plc_wb_engine``, ``plc_mshr_fail``, ``plc_miss_engine``
+and ``plc_slice`` (the late drop of failed lines). After each, ``bash dv/mutants/run.sh
+--check`` printed ``33 passed, 0 failed``, so every line is still in place, no row left
+the table and no new draw was needed. Two of the changed files hold rows:
+
+* m08 (``plc_resp_order``) was run again alone with ``bash dv/mutants/run.sh m08`` after
+  the first set of changes. It was killed by an assertion, and the run printed
+  ``1 passed, 0 failed``.
+* m30 (``plc_wb_engine``) was not run again. Its test is the top-level ``random`` test,
+  whose build had not finished after 20 minutes on the loaded machine when the run was
+  stopped.
+
+The miss engine testbench also changed, and m12 and m13 (``plc_mshr_near``, whose RTL did
+not change) were started against it, but their baseline build had not finished either.
+The other rows were not run again after these changes.
 
 Three rows left the table when fixes removed their lines. m11 had first survived the
 miss engine test, which then gained a check on delayed hold inserts and killed it, before

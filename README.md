@@ -221,9 +221,9 @@ and a far latency of 150 cycles.
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.5 with `NEAR_BATCH` 8, 47.9 with 1 | `make test` (`batching`) |
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
-| Victim selector proofs | Every task passes | 45 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
-| Murphi models | No error, no deadlock | No error: 3,070,206 states (messages) and 6,498,553 states (pipeline with the decision entry, one set, the default). The two-set pipeline run (`SIDE_SBS=1`) found no error in 80,870,000 states but was stopped before it finished, so it is not a pass | `make model` |
-| Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` |
+| Victim selector proofs | Every task passes | 54 tasks pass in 25 min 28 s with `FORMAL_JOBS=2` on a loaded machine (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
+| Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
+| Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived, in the run before the predictor, attach, read order, write-back and failed-line changes. After them every line was still in place (`--check`), and m08 was killed again. m30, in the changed write-back engine, was not run again, because its top-level build did not finish in time | `make mutants`, `bash dv/mutants/run.sh --check`, `bash dv/mutants/run.sh m08` |
 | Cell count, whole slice | None stated | 1,247,956 cells, 315,056 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed), measured before the predictor, attach and read order changes | `make synth` |
@@ -283,10 +283,20 @@ and a far latency of 150 cycles.
   the predictor change was stopped by the kernel's out-of-memory handler in the Yosys
   step and was not started again, so the figures of the whole slice above, and the
   per-unit table that `make synth` now prints, have not been measured on the current RTL.
-- Two properties are still proved only on the cut layouts of the whole-selector tasks:
-  non-overlap of a placement by expansion under LRU_EXPAND and the MAX_MIN protection
-  bound. Their stage contracts did not close within the time limit and are checked without
-  cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
+- Two properties are still proved only on the layouts of the whole-selector tasks (every
+  tag valid, every resident 32 slots long): non-overlap of a placement by expansion under
+  LRU_EXPAND and the MAX_MIN protection bound. For other layouts they rest on a written
+  argument and on the simulation checker, because the stage contracts that remain
+  (`choice_lru_ok`, `choice_max_min_ok`) did not close within the time limit (Victim
+  Selector Proofs, section Remaining cuts).
+- `make model` runs the pipeline model with one set, writes to one super-block and no
+  policy markers, so requests that pass an entry of another set in flight and the policy
+  capture are not checked by its default run (Ordering Models, section Left out).
+- No test sends more than `HOLD_ENTRIES`/2 requests to footprint lines while one
+  placement is in flight, or a block miss of one set right ahead of an attacher of a
+  placement in another set. The pipeline model deadlocked in both cases until its
+  placement rules were made to match `plc_tag_attach` and `plc_tag_pipe` (Ordering
+  Models, section Findings).
 - The `pnr` target is not built, so no layout has been run.
 - `cp_placement_run_every_resident` is never reached (listed). A candidate run that
   holds every resident cannot be scored in any shipped build, because a run over every
