@@ -19,7 +19,7 @@ DEFS_sb32    := +define+PLC_SB_LINES=32
 DEFS_small   := +define+PLC_SETS=64 +define+PLC_TAGS=16 +define+PLC_SB_LINES=32
 SLANG_DEFS = $(subst +define+,-D,$(DEFS_$(1)))
 
-.PHONY: all regs lint lint-regs lint-verilator lint-slang test test-unit test-top test-ref elab model mutants formal synth clean
+.PHONY: all regs lint lint-regs lint-verilator lint-slang test test-unit test-top test-ref elab model mutants formal synth pnr clean
 
 all: lint test elab
 
@@ -101,6 +101,12 @@ formal:
 # Full-size synthesis and slow-corner timing on ASAP7 (outside CI)
 synth:
 	@bash syn/synth.sh $(abspath $(BUILD))/synth
+
+# Unit layouts on ASAP7 at 64 sets, smallest first, two at a time (outside CI)
+# A unit given as NAME:sb32 is built with 32 lines per super-block.
+PNR_UNITS ?= plc_set_chain plc_csr plc_predictor
+pnr:
+	@bash syn/pnr.sh $(abspath $(BUILD))/pnr $(PNR_UNITS)
 
 # Murphi ordering models (outside CI)
 model:

@@ -18,8 +18,12 @@ PLC_ENTRIES := $(call plc_unique,$(call plc_expand,$(PLC_FILE_LIST)))
 
 export VERILOG_FILES = $(foreach file,$(filter-out +%,$(PLC_ENTRIES)),$(call plc_path,$(file)))
 export VERILOG_INCLUDE_DIRS = $(foreach dir,$(patsubst +incdir+%,%,$(filter +incdir+%,$(PLC_ENTRIES))),$(call plc_path,$(dir)))
-export VERILOG_DEFINES ?=
 export SDC_FILE = $(PLC_ROOT)/syn/constraint.sdc
+
+# Geometry
+# PLC_SETS, PLC_TAGS and PLC_SB_LINES choose a build option, and VERILOG_DEFINES overrides them.
+PLC_GEOMETRY = $(foreach name,PLC_SETS PLC_TAGS PLC_SB_LINES,$(if $($(name)),-D$(name)=$($(name))))
+export VERILOG_DEFINES ?= $(strip $(PLC_GEOMETRY))
 
 # Front end
 export SYNTH_HDL_FRONTEND = slang
@@ -47,3 +51,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Adder mapping
 export ADDER_MAP_FILE =
+
+# Unit parameters
+# Give a unit top the parameters of its instance in plc_slice.
+export VERILOG_TOP_PARAMS = $(if $(filter plc_resp_sched,$(DESIGN_NAME)),FAIL_PORTS 3)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# Sign-off figures per corner, read by syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(PLC_ROOT)/syn/pnr_final.tcl
