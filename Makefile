@@ -105,7 +105,7 @@ synth:
 # Unit layouts on ASAP7 at 64 sets, smallest first, two at a time (outside CI)
 # A unit given as NAME:sb32 is built with 32 lines per super-block.
 PNR_UNITS ?= plc_front_end plc_set_chain plc_csr plc_predictor plc_far_sched plc_hold_queue \
-	plc_victim_sel:sb32 plc_near_sched:sb32 plc_resp_sched:sb32 plc_attach:sb32 \
+	plc_victim_sel plc_near_sched:sb32 plc_resp_sched:sb32 plc_attach:sb32 \
 	plc_wb_engine:sb32 plc_miss_engine:sb32 plc_tag_pipe:sb32
 pnr:
 	@bash syn/pnr.sh $(abspath $(BUILD))/pnr $(PNR_UNITS)
