@@ -70,7 +70,7 @@ guides. All of them are in `doc/`.
 ## Build and test
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and, for the models,
-rumur (Debian package `rumur`). `make elab` and `make synth` also need
+rumur (Debian package `rumur`). `make elab`, `make synth` and `make pnr` also need
 OpenROAD-flow-scripts in `FLOW_HOME`, for the ASAP7 RAM macro libraries. Run every target
 from the repository root. Build output goes to `build/`, or to the folder you give in
 `BUILD`.
@@ -85,6 +85,7 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, and slow-corner timing, outside CI |
+| `make pnr` | ASAP7 layout of each unit at 64 sets, two at a time, and a summary of the results, outside CI |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make formal` and
 `make mutants` in that order. `make test-ref`, `make test-unit` and `make test-top` run one
@@ -108,7 +109,7 @@ fail the run. To choose a geometry, pass the defines to the tools (for example
 | `dv/mutants/` | Mutant table, waivers and runner |
 | `dv/scripts/` | Test and model runners |
 | `doc/` | Interface specification, design guide, design review, test plan and the guides to the models, proofs and mutants |
-| `syn/` | Elaboration and synthesis scripts |
+| `syn/` | Elaboration, synthesis and layout scripts |
 | `sw/` | C register header (`plc_regs.h`), generated together with the SystemVerilog constant package and the register table by `gen_regs.py` from `plc_regs.csv` |
 
 ## Measured results
@@ -136,6 +137,68 @@ and a far latency of 150 cycles.
 | Worst paths, whole slice | None stated | The tag pipeline's CAM query through the stage 2 attach decision and the predictor look-up enable into the predictor's forward register, -341.9 ps, 69 logic levels. Every failing endpoint is in `plc_predictor`. The read order of `plc_resp_sched` now has +84.7 ps | `make synth` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
+
+## Unit layouts
+
+The whole slice is far past 40,000 cells even at 64 sets, so `make pnr` lays it out unit
+by unit. Each unit is the top (`DESIGN_NAME`) of its own run of OpenROAD-flow-scripts on
+ASAP7, at 64 sets (`PLC_SETS=64`) and 333 MHz, with the `syn/config.mk` and
+`syn/constraint.sdc` that `make synth` also uses. The SDC gives
+every data port of a unit top a minimum and a maximum input or output delay. A run passes
+when every net is routed, the router reports no DRC violation, and neither setup nor
+hold slack is negative at the slow (WC) or the fast (BC) corner.
+
+The units are the blocks of the diagram above, which are the instances in `plc_slice`:
+front end, CSR, tag pipeline, victim selector, footprint predictor, hold queue, miss
+engine, set chain, write-back engine, near scheduler, far scheduler, response scheduler
+and attach unit (`plc_attach`, which the diagram does not draw). The hold queue and the
+set chain (the chain between the miss engine and the write-back engine) are instances at
+the top level, so they are units of their own. The reset synchronizer is not laid out.
+
+A unit past 40,000 cells at 64 sets is listed in `PNR_UNITS` as `NAME:sb32` and runs with
+32 lines per super-block (`PLC_SB_LINES=32`). The victim selector is the exception. Its
+logic does not depend on the super-block size, and the flow's synthesis step gives the
+same 60,348 cells with `PLC_SB_LINES=32`, so it runs at 64 sets. The cell counts below come from the synthesis step of
+`make pnr` (`synth_stat.txt`). The counts of the other units at 32 lines were not
+measured.
+
+| Unit | Module | Cells after synthesis at 64 sets (macros) | Size in `make pnr` |
+| --- | --- | --- | --- |
+| Front end | `plc_front_end` | 3,995 (13) | 64 sets |
+| Set chain | `plc_set_chain` | 4,334 (0) | 64 sets |
+| CSR | `plc_csr` | 8,442 (0) | 64 sets |
+| Footprint predictor | `plc_predictor` | 14,105 (20) | 64 sets |
+| Far scheduler | `plc_far_sched` | 16,163 (20) | 64 sets |
+| Hold queue | `plc_hold_queue` | 22,324 (0) | 64 sets |
+| Victim selector | `plc_victim_sel` | 60,348 (0) | 64 sets |
+| Near scheduler | `plc_near_sched` | 62,852 (0) | 64 sets, 32 lines |
+| Response scheduler | `plc_resp_sched` | 100,037 (16) | 64 sets, 32 lines |
+| Attach unit | `plc_attach` | Not synthesized at 64 sets (101,143 at the default size) | 64 sets, 32 lines |
+| Write-back engine | `plc_wb_engine` | 187,359 (40) | 64 sets, 32 lines |
+| Miss engine | `plc_miss_engine` | 239,378 (12) | 64 sets, 32 lines |
+| Tag pipeline | `plc_tag_pipe` | 431,909 (48) | 64 sets, 32 lines |
+
+You can run some of the units with `PNR_UNITS` (for example
+`make pnr PNR_UNITS="plc_set_chain plc_csr"`). Each unit has its own flow folder under
+`build/pnr/`, with its log in `flow.log`. After its final report the flow runs
+`syn/pnr_final.tcl`, which writes the worst slack per corner, the unrouted net count and
+the port list of the unit. `syn/pnr_report.py` then prints one line per unit and fails
+when a report or a section of one is missing, when a criterion is missed, or when a port
+bit has no minimum or maximum delay in the final constraints.
+
+Because every unit is timed against the port delays of the SDC (20% of the cycle on each
+side), a path that crosses units is checked only by `make synth`. The failing path from
+the tag pipeline into the predictor is not seen here.
+
+Two units ran to completion in `make pnr`, and both meet every criterion.
+
+| Unit | Size | Cells | Macros | Standard cell area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Set chain | 64 sets | 4,694 | 0 | 531.4 | +1,525.8 | +9.3 | +2,004.8 | +24.6 | 0 | 0 |
+| CSR | 64 sets | 12,556 | 0 | 1,446.6 | +1,383.0 | +13.0 | +1,620.9 | +17.7 | 0 | 0 |
+
+The cells after layout include the tap cells and the clock, hold and repair buffers that
+the flow adds.
 
 ## Known issues
 
@@ -200,5 +263,12 @@ and a far latency of 150 cycles.
   non-overlap of a placement by expansion under LRU_EXPAND and the MAX_MIN protection
   bound. Their stage contracts did not close within the time limit and are checked without
   cuts only in simulation (Victim Selector Proofs, section Remaining cuts).
-- The `coverage` and `pnr` targets are not built, so the cover points of the test plan
-  are not measured and no layout has been run.
+- The `coverage` target is not built, so the cover points of the test plan are not
+  measured.
+- Only the set chain and the CSR have been laid out to completion (`make pnr`). On the
+  shared machine their runs took about 55 and 110 minutes. The front end run was stopped at
+  FRONT_END_STAGE when the session ended, and the predictor run was stopped in clock tree
+  synthesis after 18 minutes so that the smaller front end could take its place. The far
+  scheduler, the hold queue and the seven units past 40,000 cells have not been run. The
+  units past 40,000 cells are expected to need hours each, and the victim selector
+  (60,348 cells) has no smaller build option.
