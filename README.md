@@ -266,9 +266,14 @@ the flow adds.
 - The `coverage` target is not built, so the cover points of the test plan are not
   measured.
 - Only the set chain and the CSR have been laid out to completion (`make pnr`). On the
-  shared machine their runs took about 55 and 110 minutes. The front end run was stopped at
-  FRONT_END_STAGE when the session ended, and the predictor run was stopped in clock tree
-  synthesis after 18 minutes so that the smaller front end could take its place. The far
-  scheduler, the hold queue and the seven units past 40,000 cells have not been run. The
-  units past 40,000 cells are expected to need hours each, and the victim selector
-  (60,348 cells) has no smaller build option.
+  shared machine their runs took about 55 and 110 minutes. The predictor run was stopped
+  in clock tree synthesis after 18 minutes so that the smaller front end could take its
+  place. The far scheduler, the hold queue and the seven units past 40,000 cells have not
+  been run. They are expected to need hours each, and the victim selector (60,348 cells)
+  has no smaller build option.
+- The front end fails hold in `make pnr`. Clock tree synthesis stops with RSZ-0060
+  (maximum buffer count reached) after 1,464 hold buffers, with -95.1 ps hold slack left
+  (-130.4 ps before repair) at the write data pins (`wdata_in`) of the
+  `fakeregfile_32x46` macros in `u_wdb`, so the run has no routing or corner figures. The
+  start points of these paths were not read from the reports. Placement timing had +1,155.5
+  ps setup and +16.9 ps hold slack with an ideal clock.
