@@ -25,7 +25,7 @@ DEFS_sb32    := +define+PLC_SB_LINES=32
 DEFS_small   := +define+PLC_SETS=64 +define+PLC_TAGS=16 +define+PLC_SB_LINES=32
 SLANG_DEFS = $(subst +define+,-D,$(DEFS_$(1)))
 
-.PHONY: all regs lint lint-regs lint-verilator lint-slang test test-unit test-top test-ref coverage elab model mutants formal synth gls xcheck clean
+.PHONY: all regs lint lint-regs lint-verilator lint-slang test test-unit test-top test-ref coverage elab model mutants formal synth gls xcheck pnr clean
 
 all: lint test elab
 
@@ -129,6 +129,14 @@ gls: $(GLS_NETLIST)
 # Netlist reset from X in Icarus
 xcheck: $(GLS_NETLIST)
 	@bash dv/gls/run_xcheck.sh $(GLS_NETLIST)
+
+# Unit layouts on ASAP7 at 64 sets, smallest first, two at a time (outside CI)
+# A unit given as NAME:sb32 is built with 32 lines per super-block.
+PNR_UNITS ?= plc_front_end plc_set_chain plc_csr plc_predictor plc_far_sched plc_hold_queue \
+	plc_victim_sel plc_near_sched:sb32 plc_resp_sched:sb32 plc_attach:sb32 \
+	plc_wb_engine:sb32 plc_miss_engine:sb32 plc_tag_pipe:sb32
+pnr:
+	@bash syn/pnr.sh $(abspath $(BUILD))/pnr $(PNR_UNITS)
 
 # Murphi ordering models (outside CI)
 model:
