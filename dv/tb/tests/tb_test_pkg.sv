@@ -16,6 +16,7 @@ package tb_test_pkg;
   `include "tb_tests_decide.svh"
   `include "tb_tests_overlap.svh"
   `include "tb_tests_stage4.svh"
+  `include "tb_tests_attach.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -243,6 +244,10 @@ package tb_test_pkg;
       end
       "dec_stage4": begin
         tb_dec_stage4_test t = new(name, env);
+        test = t;
+      end
+      "attach_limit": begin
+        tb_attach_limit_test t = new(name, env);
         test = t;
       end
       default: test = null;
