@@ -324,10 +324,15 @@ interrupt.
      - Passes
    * - ``r6_refetch``
      - A far read error on line 0 of a 16-line fill, given early while the rest of the
-       fill is held, then eight more tags that evict the super-block before its repair
-       (review row R6). A new miss fetches the super-block again without line 0, a miss on
-       line 0 is served normally and a hit on it before the repair gets SLVERR. After the
-       repair, line 0 reads the old far data. Run in two geometries.
+       fill is held in the far memory model, then ``TAGS`` more tags that evict the
+       super-block before its repair (review row R6). A new miss fetches the super-block
+       again without line 0, a miss on line 0 is served normally and a hit on it before the
+       repair gets SLVERR. The repair step must be placed after that hit, and after the
+       repair line 0 reads the old far data. Runs on the default build, on 64 sets and on
+       64 sets with 16 tags (seeds 1 to 5). Note that only the far reads of lines 1 to 15
+       of the super-block are held. When the whole far port was slowed instead, the 17
+       misses of a 16-tag build kept every MSHR busy, the hit waited to be accepted, and
+       the repair step correctly entered ahead of it.
      - Passes
    * - ``r6_evict_full_write``
      - The far read of line 7 of a 16-line fill is held and armed to fail, a partial write
@@ -439,6 +444,17 @@ are made in addition. Unless noted, they run on the default build.
        debug read must be accepted right behind its miss (79 to 98 of about 100 per run in
        the regression). Runs on the eight geometries of ``random``, two seeds each.
      - Passes
+   * - ``attach_limit``
+     - Three read misses with a 32-line default footprint, demanding line 0, line 9 and
+       line 40 (the last in a set already filled with dirty residents). The far read of the
+       demanded line is held, and 24 reads over 16 other footprint lines and 8 full and
+       partial writes (three to one line) are queued right behind the miss. More than
+       ``HOLD_ENTRIES`` / 2 of them must be accepted before the miss is traced, and the
+       demanded read must stay unanswered for 400 cycles after the last one is accepted.
+       The read is then released, and every response is compared with the model. Runs
+       on the default build and on 64 sets with 16 tags.
+     - Passes. In every round on both builds, 19 of the 32 requests are accepted before
+       the miss is traced.
 
 Overlap tests
 -------------
