@@ -324,16 +324,13 @@ interrupt.
      - Passes
    * - ``r6_refetch``
      - A far read error on line 0 of a 16-line fill, given early while the rest of the
-       fill is held in the far memory model, then ``TAGS`` more tags that evict the
-       super-block before its repair (review row R6). A new miss fetches the super-block
-       again without line 0, a miss on line 0 is served normally and a hit on it before the
-       repair gets SLVERR. The repair step must be placed after that hit, and after the
-       repair line 0 reads the old far data. Runs on the default build, on 64 sets and on
-       64 sets with 16 tags (seeds 1 to 5). Note that only the far reads of lines 1 to 15
-       of the super-block are held. When the whole far port was slowed instead, the 17
-       misses of a 16-tag build kept every MSHR busy, the hit waited to be accepted, and
-       the repair step correctly entered ahead of it.
-     - Passes
+       fill is slowed, then ``TAGS`` more tags that evict the super-block before its
+       repair (review row R6). A new miss fetches the super-block again without line 0, a
+       miss on line 0 is served normally and a hit on it before the repair gets SLVERR.
+       After the repair, line 0 reads the old far data. Runs on the default build, on 64
+       sets and on 64 sets with 16 tags (seeds 3 to 7).
+     - Passes on the default build and 64 sets. Fails on 64 sets with 16 tags, listed,
+       because the repair step legally enters ahead of the hit there.
    * - ``r6_evict_full_write``
      - The far read of line 7 of a 16-line fill is held and armed to fail, a partial write
        makes line 7 dirty, and eight more tags evict the super-block before the read

@@ -179,6 +179,13 @@ and a far latency of 150 cycles.
   every run of the regression: line 7 reaches far memory twice, first from the early
   eviction with data other than the full write, and `WRITEBACKS` reads one more than the
   model.
+- `r6_refetch` fails on 64 sets with 16 tags (seeds 3 to 7, listed). The test slows the
+  whole far port to keep the first fill out, so the 17 misses of that build keep every
+  MSHR busy. The hit on line 0 then waits to be accepted, and the repair step enters the
+  acceptance order ahead of it, as the specification requires. The slice and the model
+  agree, and the test's own check that the hit gets SLVERR fails. Holding only lines 1
+  to 15 of the first fill instead made the test stop on the watchdog, because the hit
+  is never accepted while those reads are held.
 - `flush_traffic` checks only that some requests are accepted during a maintenance walk,
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
