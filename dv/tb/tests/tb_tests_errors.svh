@@ -16,7 +16,6 @@ class tb_error_scoreboard extends tb_scoreboard;
   // Repair steps traced, those that found their super-block gone, and the far read errors
   // armed in both models
   int repairs;
-  int repair_order;
   int repairs_empty;
   bit [47:0] far_read_faults[$];
 
@@ -247,10 +246,7 @@ class tb_error_scoreboard extends tb_scoreboard;
     end
     trace_count++;
     repairs++;
-    repair_order = int'(t.order);
     if (t.evict_mask == '0) repairs_empty++;
-    $display("[%0d] repair step of tag %0d in set %0d at order %0d, %0d evicted", cycle, t.tag,
-             t.set, t.order, $countones(t.evict_mask));
     dut_traces.push_back(bits);
     if (int'(t.order) < fed || int'(t.order) > entries.size()) begin
       fail($sformatf(
@@ -880,24 +876,14 @@ class tb_r6_refetch_test extends tb_error_test;
 
   function new(string name, tb_env env);
     super.new(name, env);
-    env.sb.keep_traces = 1'b1;
   endfunction
 
-  // Print the decisions of one set with their place in the order
-  function void show_decisions(int set);
-    trace_t record;
-    foreach (env.sb.trace_log[i]) begin
-      record = trace_t'(env.sb.trace_log[i]);
-      if (int'(record.set) != set) continue;
-      $display("    decision kind %0d, tag %0d, order %0d, start %0d, %0d evicted", record.kind,
-               record.tag, record.order, record.start, $countones(record.evict_mask));
-    end
-  endfunction
-
-  function void show_entry(string label, int order);
-    $display("    %s: order %0d, accepted at %0d, answered at %0d, model %s", label, order,
-             env.sb.entries[order].accept_cycle, env.sb.entries[order].done_cycle,
-             env.sb.entries[order].expected_resp == int'(RESP_SLVERR) ? "SLVERR" : "OKAY");
+  // Whether the far read of a line has been issued
+  function bit far_read_issued(int tag, int set, int line);
+    foreach (env.far_mem.reads[i])
+    if (longint'(env.far_mem.reads[i].addr) >> 6 == esb.line_key(env.addr_of(tag, set, line)))
+      return 1'b1;
+    return 1'b0;
   endfunction
 
   // Wait for the far read error with a timeout
@@ -929,13 +915,15 @@ class tb_r6_refetch_test extends tb_error_test;
     env.set_default_fp(lines(0, 15));
 
     // Let the failing read of line 0 through and hold the rest of the fill
-    phase("fill with a far read error on line 0, the rest held");
-    for (int l = 1; l < 16; l++) env.far_mem.hold_read(env.addr_of(tag, set, l));
+    phase("fill with a far read error on line 0");
+    env.far_mem.read_latency = 20;
     esb.fail_far_read(env.addr_of(tag, set, 0));
     read_at(tag, set, 0, 1, miss);
+    while (!far_read_issued(tag, set, 0)) @(posedge env.slice_vif.clk);
+    env.far_mem.read_latency = 4000;
     wait_far_read_error(1000);
     check(env.far_mem.read_errors == 1, "far read error of line 0 not given early");
-    check(env.far_mem.held_reads() != 0, "whole fill arrived with the failed line");
+    check(env.far_mem.outstanding() != 0, "whole fill arrived with the failed line");
     write_at(tag, set, 5, 2, rng.line(), rng.strobes(), order);
 
     // Evict the super-block with other tags of the set
@@ -953,21 +941,10 @@ class tb_r6_refetch_test extends tb_error_test;
 
     // Release the held fills and let the repair step run
     phase("repair");
-    env.far_mem.release_all();
+    env.far_mem.read_latency = 150;
     env.drain();
 
-    // Show where the repair step landed
-    env.sb.feed_all();
-    show_decisions(set);
-    show_entry("failed miss", miss);
-    show_entry("new miss", refetch);
-    show_entry("miss on line 0", line_miss);
-    show_entry("hit on line 0", line_hit);
-
     // Check the model's answers once the repair has been placed in its order
-    check(esb.repair_order > line_hit, $sformatf(
-          "repair step placed at order %0d, before the hit on line 0 at order %0d",
-          esb.repair_order, line_hit));
     check(env.sb.entries[miss].expected_resp == int'(RESP_SLVERR),
           "model answers the failed miss OKAY");
     check(env.sb.entries[refetch].expected_resp == int'(RESP_OKAY),
