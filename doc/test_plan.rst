@@ -324,11 +324,13 @@ interrupt.
      - Passes
    * - ``r6_refetch``
      - A far read error on line 0 of a 16-line fill, given early while the rest of the
-       fill is held, then eight more tags that evict the super-block before its repair
-       (review row R6). A new miss fetches the super-block again without line 0, a miss on
-       line 0 is served normally and a hit on it before the repair gets SLVERR. After the
-       repair, line 0 reads the old far data. Run in two geometries.
-     - Passes
+       fill is slowed, then ``TAGS`` more tags that evict the super-block before its
+       repair (review row R6). A new miss fetches the super-block again without line 0, a
+       miss on line 0 is served normally and a hit on it before the repair gets SLVERR.
+       After the repair, line 0 reads the old far data. Runs on the default build, on 64
+       sets and on 64 sets with 16 tags (seed 3).
+     - Passes on the default build and 64 sets. Fails on 64 sets with 16 tags, listed,
+       because the repair step legally enters ahead of the hit there.
    * - ``r6_evict_full_write``
      - The far read of line 7 of a 16-line fill is held and armed to fail, a partial write
        makes line 7 dirty, and eight more tags evict the super-block before the read
@@ -337,8 +339,9 @@ interrupt.
        back, and line 7 must reach far memory once, with the full write's data, through
        the repair of the new residency. Far writes of line 7 and far memory are checked
        against the model. Runs on the default geometry with two seeds and on 64 sets.
-     - Fails, listed. Line 7 is written back twice on every run, first by the early
-       eviction with data other than the full write.
+     - Passes. Before the fix of review row M6 it failed on every run, with line 7
+       written back twice, first by the early eviction with data other than the full
+       write.
    * - ``r6_refetch_dirty``
      - A far read error on line 0 of a 16-line fill, given early while the rest of the
        fill is held, then eight more tags that evict the super-block before its repair
@@ -439,6 +442,17 @@ are made in addition. Unless noted, they run on the default build.
        debug read must be accepted right behind its miss (79 to 98 of about 100 per run in
        the regression). Runs on the eight geometries of ``random``, two seeds each.
      - Passes
+   * - ``attach_limit``
+     - Three read misses with a 32-line default footprint, demanding line 0, line 9 and
+       line 40 (the last in a set already filled with dirty residents). The far read of the
+       demanded line is held, and 24 reads over 16 other footprint lines and 8 full and
+       partial writes (three to one line) are queued right behind the miss. More than
+       ``HOLD_ENTRIES`` / 2 of them must be accepted before the miss is traced, and the
+       demanded read must stay unanswered for 400 cycles after the last one is accepted.
+       The read is then released, and every response is compared with the model. Runs
+       on the default build and on 64 sets with 16 tags.
+     - Passes. In every round on both builds, 19 of the 32 requests are accepted before
+       the miss is traced.
 
 Overlap tests
 -------------

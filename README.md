@@ -329,6 +329,13 @@ the flow adds.
 - Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
+- `r6_refetch` fails on 64 sets with 16 tags (seed 3, listed). The test slows the
+  whole far port to keep the first fill out, so the 17 misses of that build keep every
+  MSHR busy. The hit on line 0 then waits to be accepted, and the repair step enters the
+  acceptance order ahead of it, as the specification requires. The slice and the model
+  agree, and the test's own check that the hit gets SLVERR fails. Holding only lines 1
+  to 15 of the first fill instead made the test stop on the watchdog, because the hit
+  is never accepted while those reads are held.
 - `flush_traffic` checks only that some requests are accepted during a maintenance walk,
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
