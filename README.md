@@ -64,8 +64,8 @@ is written in SystemVerilog for ASAP7 at 333 MHz.
 The behavior at the ports is specified in Porgy-LLC Slice Interface, and the design is
 described in Porgy-LLC Slice Design. Design Review keeps the failing cases found in the
 plan and in the implementation, and Porgy-LLC Test Plan lists the tests and what each one
-covers. The Murphi models, the victim selector proofs and the mutant table have their own
-guides. All of them are in `doc/`.
+covers. The Murphi models, the victim selector proofs, the mutant table and the layout and
+gate-level runs have their own guides. All of them are in `doc/`.
 
 ## Build and test
 
@@ -140,53 +140,6 @@ and otherwise sizes them to the machine. The mutant builds run inside their own 
 and geometry are served from ccache. A mutated build gains little from the cache, because
 the mutated line changes nearly every generated file (205 of 210 files missed for m20).
 
-## Gate-level checks
-
-`make gls` and `make xcheck` share one netlist, which `syn/synth.sh` writes with
-`VERILOG_DEFINES=-DPLC_SETS=64` and the other geometry options at their defaults to
-`build/gls/synth/results/asap7/plc_slice/base/1_2_yosys.v`. The netlist is not committed.
-It is made again whenever a file under `rtl/`, `syn/config.mk` or the SDC is newer, and
-that synthesis takes well over an hour, so you should start it in the background. `make
-gls` needs Verilator, `make xcheck` needs Icarus Verilog 13, and both need `FLOW_HOME`.
-The RAM macros are simulated
-with the models in `rtl/ram/macros/`, and the standard cells with the ASAP7 Verilog
-models in `$FLOW_HOME/platforms/asap7/verilog/stdcell` (the `*RVT*.v` files and
-`empty.v`).
-
-`make gls` builds `tb_top` from `dv/tb/tb.f` with the netlist in place of
-`rtl/plc_slice.f`. Every variable starts from a random value (`--x-initial unique`,
-`--x-assign unique` and `+verilator+rand+reset+2`). You can choose another test with
-`GLS_TEST` and `GLS_SEED`. The testbench reaches the slice only through its ports. It has
-no binds or hierarchical references, and it reads the decision trace from `trace_o`, which
-the netlist keeps as a port. The checks of `smoke` therefore apply to the netlist as they
-do to the RTL, except the assertions inside the RTL modules. The known issues below say
-how far both targets have been run.
-
-| Check of `smoke` | Against the netlist |
-| --- | --- |
-| Register reset values, read-only and unmapped register errors | Included |
-| Read data and write responses against the reference model and the memory image, response order per ID | Included |
-| Decision trace against the reference model's events | Included |
-| Far write-backs, each once and with the latest data | Included |
-| Near and far request checks of the memory models (address, length, size, burst) | Included |
-| Tag dump of all 64 sets through the debug registers, slot overlap and ranks | Included |
-| Counters against the reference model, error capture and interrupt status | Included |
-| Watchdog and cycle limit | Included |
-| Assertions inside the RTL modules (`PLC_ASSERT` and the simulation-only checks of `plc_wb_engine` and `plc_vsel_place`) | Left out, because synthesis reads the RTL with `SYNTHESIS` defined and `--ignore-assertions`, so the netlist has none of them |
-| Unknown values | Left out, because Verilator has two states. `make xcheck` covers them after reset |
-
-`make xcheck` compiles `dv/gls/tb_xcheck.sv` with the netlist in Icarus Verilog, where
-every register and RAM word starts as X. The testbench holds `rst_ni` low for 16 cycles
-with every input idle, releases it and runs 200 idle cycles. In the middle of every cycle
-after the release it samples the outputs below and prints each one that holds an X or Z
-bit, with the cycle and the value. One unknown bit fails the check.
-
-| Outputs checked | Ports |
-| --- | --- |
-| Upstream | `s_axi_awready_o`, `s_axi_wready_o`, `s_axi_bvalid_o`, `s_axi_bresp_o`, `s_axi_arready_o`, `s_axi_rvalid_o`, `s_axi_rresp_o`, `s_axi_rlast_o` |
-| Near and far masters | `awvalid`, `wvalid`, `wlast`, `bready`, `arvalid` and `rready` of `m_near` and `m_far` |
-| Registers and trace | `apb_prdata_o`, `apb_pready_o`, `apb_pslverr_o`, `irq_o`, `trace_valid_o` |
-
 ## Repository layout
 
 | Folder | Contents |
@@ -234,70 +187,11 @@ and a far latency of 150 cycles.
 | Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
+| Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 2 of 13 units finished and meet every criterion (set chain, CSR). The front end fails hold in clock tree synthesis (-95.1 ps). The other 10 units were not run (Layout and Gate-Level Runs) | `make pnr` |
+| 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
+| 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
 | Line coverage of `rtl/` | At least 90% | 99.1% (1,541 of 1,555 lines) on the 56 passing default-geometry runs alone, without the unit testbenches | `dv/coverage/report.py` on those runs, not `make coverage` to the end |
 | Branch coverage of `rtl/` | At least 90% | 99.0% (1,226 of 1,238 branches) on the same runs | As above |
-
-## Unit layouts
-
-The whole slice is far past 40,000 cells even at 64 sets, so `make pnr` lays it out unit
-by unit. Each unit is the top (`DESIGN_NAME`) of its own run of OpenROAD-flow-scripts on
-ASAP7, at 64 sets (`PLC_SETS=64`) and 333 MHz, with the `syn/config.mk` and
-`syn/constraint.sdc` that `make synth` also uses. The SDC gives
-every data port of a unit top a minimum and a maximum input or output delay. A run passes
-when every net is routed, the router reports no DRC violation, and neither setup nor
-hold slack is negative at the slow (WC) or the fast (BC) corner.
-
-The units are the blocks of the diagram above, which are the instances in `plc_slice`:
-front end, CSR, tag pipeline, victim selector, footprint predictor, hold queue, miss
-engine, set chain, write-back engine, near scheduler, far scheduler, response scheduler
-and attach unit (`plc_attach`, which the diagram does not draw). The hold queue and the
-set chain (the chain between the miss engine and the write-back engine) are instances at
-the top level, so they are units of their own. The reset synchronizer is not laid out.
-
-A unit past 40,000 cells at 64 sets is listed in `PNR_UNITS` as `NAME:sb32` and runs with
-32 lines per super-block (`PLC_SB_LINES=32`). The victim selector is the exception. Its
-logic does not depend on the super-block size, and the flow's synthesis step gives the
-same 60,348 cells with `PLC_SB_LINES=32`, so it runs at 64 sets. The cell counts below come from the synthesis step of
-`make pnr` (`synth_stat.txt`). The counts of the other units at 32 lines were not
-measured.
-
-| Unit | Module | Cells after synthesis at 64 sets (macros) | Size in `make pnr` |
-| --- | --- | --- | --- |
-| Front end | `plc_front_end` | 3,995 (13) | 64 sets |
-| Set chain | `plc_set_chain` | 4,334 (0) | 64 sets |
-| CSR | `plc_csr` | 8,442 (0) | 64 sets |
-| Footprint predictor | `plc_predictor` | 14,105 (20) | 64 sets |
-| Far scheduler | `plc_far_sched` | 16,163 (20) | 64 sets |
-| Hold queue | `plc_hold_queue` | 22,324 (0) | 64 sets |
-| Victim selector | `plc_victim_sel` | 60,348 (0) | 64 sets |
-| Near scheduler | `plc_near_sched` | 62,852 (0) | 64 sets, 32 lines |
-| Response scheduler | `plc_resp_sched` | 100,037 (16) | 64 sets, 32 lines |
-| Attach unit | `plc_attach` | Not synthesized at 64 sets (101,143 at the default size) | 64 sets, 32 lines |
-| Write-back engine | `plc_wb_engine` | 187,359 (40) | 64 sets, 32 lines |
-| Miss engine | `plc_miss_engine` | 239,378 (12) | 64 sets, 32 lines |
-| Tag pipeline | `plc_tag_pipe` | 431,909 (48) | 64 sets, 32 lines |
-
-You can run some of the units with `PNR_UNITS` (for example
-`make pnr PNR_UNITS="plc_set_chain plc_csr"`). Each unit has its own flow folder under
-`build/pnr/`, with its log in `flow.log`. After its final report the flow runs
-`syn/pnr_final.tcl`, which writes the worst slack per corner, the unrouted net count and
-the port list of the unit. `syn/pnr_report.py` then prints one line per unit and fails
-when a report or a section of one is missing, when a criterion is missed, or when a port
-bit has no minimum or maximum delay in the final constraints.
-
-Because every unit is timed against the port delays of the SDC (20% of the cycle on each
-side), a path that crosses units is checked only by `make synth`. The failing path from
-the tag pipeline into the predictor is not seen here.
-
-Two units ran to completion in `make pnr`, and both meet every criterion.
-
-| Unit | Size | Cells | Macros | Standard cell area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Set chain | 64 sets | 4,694 | 0 | 531.4 | +1,525.8 | +9.3 | +2,004.8 | +24.6 | 0 | 0 |
-| CSR | 64 sets | 12,556 | 0 | 1,446.6 | +1,383.0 | +13.0 | +1,620.9 | +17.7 | 0 | 0 |
-
-The cells after layout include the tap cells and the clock, hold and repair buffers that
-the flow adds.
 
 ## Known issues
 
