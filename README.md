@@ -153,8 +153,10 @@ the mutated line changes nearly every generated file (205 of 210 files missed fo
 | `dv/formal/` | Victim selector proofs and their SVA checker |
 | `dv/mutants/` | Mutant table, waivers and runner |
 | `dv/scripts/` | Test and model runners |
+| `dv/cover/` | Cover points of the test plan, bound into the slice |
+| `dv/coverage/` | Coverage runner, report and exclusion list |
 | `dv/gls/` | Gate-level runners and the Icarus reset testbench |
-| `doc/` | Interface specification, design guide, design review, test plan and the guides to the models, proofs and mutants |
+| `doc/` | Interface specification, design guide, design review, test plan and the guides to the models, proofs, mutants and the layout and gate-level runs |
 | `syn/` | Elaboration, synthesis and layout scripts |
 | `sw/` | C register header (`plc_regs.h`), generated together with the SystemVerilog constant package and the register table by `gen_regs.py` from `plc_regs.csv` |
 
