@@ -17,6 +17,7 @@ package tb_test_pkg;
   `include "tb_tests_overlap.svh"
   `include "tb_tests_stage4.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_model.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -248,6 +249,18 @@ package tb_test_pkg;
       end
       "dec_stage4": begin
         tb_dec_stage4_test t = new(name, env);
+        test = t;
+      end
+      "pipe_attach_behind_block_miss": begin
+        tb_pipe_attach_behind_test t = new(name, env);
+        test = t;
+      end
+      "pipe_update_queue_attacher": begin
+        tb_pipe_update_queue_test t = new(name, env);
+        test = t;
+      end
+      "r6_refetch_partial_write": begin
+        tb_r6_refetch_partial_test t = new(name, env);
         test = t;
       end
       default: test = null;
