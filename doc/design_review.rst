@@ -95,7 +95,8 @@ that changes the architecture is reviewed the same way and adds rows here.
        that arrives later clears the line from every group that has not started its
        read-out. A later miss that fetches the failed line again gives it defined data,
        so evictions and the repair then write it back.
-     - ``err_far_read``, ``r6_evict_failed`` and ``r6_refetch_dirty`` pass.
+     - ``err_far_read``, ``r6_evict_failed``, ``r6_refetch_dirty`` and
+       ``r6_refetch_partial_write`` pass.
        ``r6_evict_failed`` fails on the design without the drop, with line 7 written back
        once. ``r6_evict_full_write`` fails, listed, because an early eviction followed by
        a full write to the failed line still writes the line back (see Known issues).
