@@ -347,6 +347,14 @@ interrupt.
        SLVERR. The repair evicts the new residency and must write line 0 back once with
        the fetched data. Runs on the default geometry with two seeds and on 64 sets.
      - Passes
+   * - ``r6_refetch_partial_write``
+     - A far read error on line 0 of a 16-line fill, given early while the rest of the
+       fill is held, then eight more tags that evict the super-block before its repair
+       (review row R6). A partial write to line 0 then misses and fetches line 0 again. It
+       must be decided before the repair and answered OKAY. The repair evicts the new
+       residency and must write line 0 back once, merged with the partial write, and a
+       read of line 0 must return that data with OKAY. Runs on the default geometry and on 64 sets.
+     - Passes
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
        a partial write before it in two of three rounds and a partial write after it in
@@ -644,6 +652,15 @@ Each counterexample of the Murphi models is written up as a test case in
    * - ``murphi_pipe_lookup_reused_mshr``
      - Pipeline 0 (finding)
      - ``m5_reuse``, which fails on mutant m36 through an assertion
+   * - ``murphi_pipe_attach_behind_block_miss``
+     - Pipeline 3 (finding)
+     - ``pipe_attach_behind_block_miss``
+   * - ``murphi_pipe_update_queue_attacher``
+     - Pipeline 3 (finding)
+     - ``pipe_update_queue_attacher``
+   * - ``murphi_msg_refetch_write_repair``
+     - Message 8
+     - ``r6_refetch_partial_write``
 
 The three findings of Ordering Models, section Findings, are covered as follows. The
 ordering of far writes after full-write allocations is ``m1_full_write_far_order``, the
@@ -678,6 +695,23 @@ lookup hit on an MSHR that retires is ``pipe_retire_after_lookup``.
    * - ``pipe_s1_bypass``
      - Two reads of one absent super-block accepted 1 to 5 cycles apart, four times each.
        The trace must show one super-block miss per pair, and ``HITS`` is compared.
+     - Passes
+   * - ``pipe_attach_behind_block_miss``
+     - A super-block miss in set ``s`` with its fill held, a block miss of ``S0`` in set
+       ``t`` and a read of a footprint line of the placement, sent 0 to 3 cycles apart in
+       six pairs of sets. The block miss must be answered while the fill is held, the
+       read of the placement must not be, and after the release every read completes and
+       the placed super-block holds lines 0 and 1. Runs on the default geometry and on 64
+       sets.
+     - Passes
+   * - ``pipe_update_queue_attacher``
+     - With thresholds 1, 2 and 3, a super-block miss that evicts a dirty resident and
+       has its fill held is followed by 32 hits in 16 other sets that each cross a
+       threshold, mixed with eight reads of the placement's footprint lines, in three
+       rounds. Every hit must be answered while the fill is held, and only the reads of
+       the placement stay open. Later misses under each key must fetch the vector of its
+       level 3 update, including the placement's own key. Runs on the default geometry and
+       on 64 sets.
      - Passes
 
 Cover points

@@ -105,7 +105,8 @@ class tb_pipe_update_queue_test extends tb_periph_test;
   endfunction
 
   // Thresholds 1, 2 and 3 make the allocation, the second and the third line used each cross
-  // one, so every hit below crosses a threshold and queues an early update.
+  // one, so every hit below crosses a threshold and queues an early update behind the
+  // placement's reserved record.
   task body();
     bit [15:0] other_hints[$];
     bit [15:0] place_hints[$];
@@ -132,6 +133,19 @@ class tb_pipe_update_queue_test extends tb_periph_test;
     for (int r = 0; r < rounds; r++)
       for (int k = 0; k < others; k++)
         void'(env.read(env.addr_of(40 + r, 16 + k, 0), 1, other_hints[r*others+k]));
+    env.drain();
+
+    // Fill each placement set with dirty residents. The placement then waits for its dirty
+    // victim group, which keeps the reserved record unfilled for longer.
+    phase("dirty residents in the placement sets");
+    for (int r = 0; r < rounds; r++)
+      for (int t = 0; t < TAGS; t++)
+        void'(env.read(env.addr_of(80 + t, 2 + r, 0), 7, spare_hint()));
+    env.wait_idle();
+    for (int r = 0; r < rounds; r++)
+      for (int t = 0; t < TAGS; t++)
+        for (int l = 1; l <= 8; l++)
+          void'(env.write(env.addr_of(80 + t, 2 + r, l), 8, spare_hint(), rng.line(), '1));
     env.drain();
 
     for (int r = 0; r < rounds; r++) begin
