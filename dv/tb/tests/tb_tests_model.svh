@@ -49,8 +49,8 @@ class tb_pipe_attach_behind_test extends tb_periph_test;
 
     env.set_default_fp(lines(0, 1));
     foreach (gaps[j]) begin
-      phase($sformatf("instance %0d: miss of S1, block miss of S0, attacher, %0d-cycle gaps", j,
-                      gaps[j]));
+      phase($sformatf(
+            "instance %0d: miss of S1, block miss of S0, attacher, %0d-cycle gaps", j, gaps[j]));
 
       // Keep the placement's fill in flight
       env.far_mem.hold_read(env.addr_of(21, place_sets[j], 0));
@@ -69,17 +69,26 @@ class tb_pipe_attach_behind_test extends tb_periph_test;
       attach = order_of(env.addr_of(21, place_sets[j], 1), first);
       check(miss == first && block == first + 1 && attach == first + 2, $sformatf(
             "instance %0d: accepted at orders %0d, %0d and %0d, expected %0d to %0d",
-            j, miss, block, attach, first, first + 2));
+            j,
+            miss,
+            block,
+            attach,
+            first,
+            first + 2
+            ));
       $display("[%0d] accepted at cycles %0d, %0d and %0d", env.cycle,
                env.sb.entries[first].accept_cycle, env.sb.entries[first+1].accept_cycle,
                env.sb.entries[first+2].accept_cycle);
 
       // Block miss of the other set completes while the fill is held
       wait_order_done(block, 2000, done);
-      check(done, $sformatf("instance %0d: block miss of set %0d not answered while the fill is held",
-                            j, block_sets[j]));
-      check(trace_at(block, record) && record.kind inside {TRACE_BM_GROW, TRACE_BM_RELOCATE,
-                                                           TRACE_BM_EVICT}, $sformatf(
+      check(done, $sformatf(
+            "instance %0d: block miss of set %0d not answered while the fill is held",
+            j,
+            block_sets[j]
+            ));
+      check(trace_at(block, record
+            ) && record.kind inside {TRACE_BM_GROW, TRACE_BM_RELOCATE, TRACE_BM_EVICT}, $sformatf(
             "instance %0d: read at order %0d not traced as a block miss", j, block));
       check(!env.sb.entries[miss].done && !env.sb.entries[attach].done, $sformatf(
             "instance %0d: read of S1 answered while its far read is held", j));
@@ -151,8 +160,12 @@ class tb_pipe_update_queue_test extends tb_periph_test;
     for (int r = 0; r < rounds; r++) begin
       place_set = 2 + r;
       other_tag = 40 + r;
-      phase($sformatf("round %0d: placement in set %0d with %0d crossings and attached reads", r,
-                      place_set, 2 * others));
+      phase($sformatf(
+            "round %0d: placement in set %0d with %0d crossings and attached reads",
+            r,
+            place_set,
+            2 * others
+            ));
 
       // Hold the fill so the attached reads wait on the MSHR
       for (int l = 0; l < 16; l++) env.far_mem.hold_read(env.addr_of(31, place_set, l));
@@ -181,15 +194,15 @@ class tb_pipe_update_queue_test extends tb_periph_test;
       env.wait_cycles(300);
       held = 0;
       for (int i = first; i < env.sb.entries.size(); i++)
-        if (env.tag_of(env.sb.entries[i].addr) == 31 && !env.sb.entries[i].done) held++;
+      if (env.tag_of(env.sb.entries[i].addr) == 31 && !env.sb.entries[i].done) held++;
       $display("[%0d] %0d reads of the placement open, %0d far reads held", env.cycle, held,
                env.far_mem.held_reads());
-      check(held == 1 + others / 2, $sformatf("round %0d: %0d reads of the placement open, expected %0d",
-                                         r, held, 1 + others / 2));
+      check(held == 1 + others / 2, $sformatf(
+            "round %0d: %0d reads of the placement open, expected %0d", r, held, 1 + others / 2));
       for (int i = first; i < env.sb.entries.size(); i++)
-        if (env.tag_of(env.sb.entries[i].addr) == other_tag)
-          check(env.sb.entries[i].done, $sformatf(
-                "round %0d: hit at order %0d not answered while the placement waits", r, i));
+      if (env.tag_of(env.sb.entries[i].addr) == other_tag)
+        check(env.sb.entries[i].done, $sformatf(
+              "round %0d: hit at order %0d not answered while the placement waits", r, i));
 
       env.far_mem.release_all();
       env.wait_idle();
@@ -209,8 +222,8 @@ class tb_pipe_update_queue_test extends tb_periph_test;
     for (int r = 0; r < rounds; r++) begin
       for (int k = 0; k < others; k++) begin
         check_set = 32 + (r * others + k) % 32;
-        check_footprint($sformatf("round %0d key of set %0d", r, 16 + k), check_set, 60 + r,
-                        lines(0, 2));
+        check_footprint($sformatf("round %0d key of set %0d", r, 16 + k), check_set, 60 + r, lines(
+                        0, 2));
       end
 
       // The placement reached level 3 with line 0 and its first two attached lines
@@ -309,10 +322,10 @@ class tb_r6_refetch_partial_test extends tb_r6_held_test;
           "model answers line 0 SLVERR after the repair");
     check(env.sb.entries[read_back].expected_data == merged,
           "model does not read the merged line 0 back");
-    check(esb.slverr_writes == 0, $sformatf("%0d writes answered SLVERR, expected 0",
-                                            esb.slverr_writes));
-    check(esb.slverr_reads == 1, $sformatf("%0d reads answered SLVERR, expected 1",
-                                           esb.slverr_reads));
+    check(esb.slverr_writes == 0, $sformatf(
+          "%0d writes answered SLVERR, expected 0", esb.slverr_writes));
+    check(esb.slverr_reads == 1, $sformatf("%0d reads answered SLVERR, expected 1", esb.slverr_reads
+          ));
     close_errors();
   endtask
 
