@@ -96,8 +96,8 @@ that changes the architecture is reviewed the same way and adds rows here.
        that arrives later clears the line from the first group that evicted the
        super-block after the miss (M6). A later miss that fetches the failed line again
        gives it defined data, so evictions and the repair then write it back.
-     - ``err_far_read``, ``r6_evict_failed``, ``r6_evict_full_write`` and
-       ``r6_refetch_dirty`` pass. ``r6_evict_failed`` fails on the
+     - ``err_far_read``, ``r6_evict_failed``, ``r6_evict_full_write``,
+       ``r6_refetch_dirty`` and ``r6_refetch_partial_write`` pass. ``r6_evict_failed`` fails on the
        design without the drop, with line 7 written back once. The ``miss_engine`` unit
        test injects 3% far read errors and checks the records, repairs, failed-line
        answers and the drops of random victim groups.

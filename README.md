@@ -258,11 +258,6 @@ and a far latency of 150 cycles.
 - `make model` runs the pipeline model with one set, writes to one super-block and no
   policy markers, so requests that pass an entry of another set in flight and the policy
   capture are not checked by its default run (Ordering Models, section Left out).
-- No test sends more than `HOLD_ENTRIES`/2 requests to footprint lines while one
-  placement is in flight, or a block miss of one set right ahead of an attacher of a
-  placement in another set. The pipeline model deadlocked in both cases until its
-  placement rules were made to match `plc_tag_attach` and `plc_tag_pipe` (Ordering
-  Models, section Findings).
 - `cp_placement_run_every_resident` is never reached (listed). A candidate run that
   holds every resident cannot be scored in any shipped build, because a run over every
   resident but one already spans at least 192 slots and covers any incoming super-block
