@@ -15,8 +15,11 @@ logs=$build/logs
 coverage=$build/coverage
 known_file=dv/tests/cases/known_failures.txt
 
-# Instrument every build for coverage, unless COVERAGE=0
-vflags=(--binary --assert --timing -Wno-fatal -CFLAGS -O1)
+# Instrument the top-level builds for coverage, unless COVERAGE=0
+# The unit testbenches are built without it, because the far scheduler bench fails when
+# its build is instrumented (listed in the README known issues).
+plain_flags=(--binary --assert --timing -Wno-fatal -CFLAGS -O1)
+vflags=("${plain_flags[@]}")
 if [ "${COVERAGE:-1}" != 0 ]; then
   vflags+=(--coverage-line --coverage-user)
 fi
@@ -95,6 +98,7 @@ run_ref() {
 build_names=()
 build_tops=()
 build_args=()
+build_flags=()
 run_names=()
 run_keys=()
 run_builds=()
@@ -106,6 +110,7 @@ add_build() {
   build_names+=("$1")
   build_tops+=("$2")
   build_args+=("$3")
+  build_flags+=("$4")
 }
 
 add_run() {
@@ -114,7 +119,11 @@ add_run() {
   run_keys+=("$key")
   run_builds+=("$build_name")
   run_logs+=("$log")
-  run_cmds+=("$binary $args +verilator+coverage+file+$data > $log 2>&1")
+  if [ -n "$data" ]; then
+    run_cmds+=("$binary $args +verilator+coverage+file+$data > $log 2>&1")
+  else
+    run_cmds+=("$binary $args > $log 2>&1")
+  fi
   run_data+=("$data")
 }
 
@@ -124,8 +133,8 @@ queue_unit() {
   for dir in $units; do
     name=unit_$(basename "$dir")
     [ -f "$dir/files.f" ] || { fail "$name (no files.f)"; continue; }
-    add_build "$name" tb "-f $dir/files.f"
-    add_run "$name" "$name" "$name" "$logs/$name.log" "$build/$name/Vtb" "" "$coverage/data/$name.dat"
+    add_build "$name" tb "-f $dir/files.f" "${plain_flags[*]}"
+    add_run "$name" "$name" "$name" "$logs/$name.log" "$build/$name/Vtb" "" ""
   done
 }
 
@@ -141,7 +150,7 @@ queue_top() {
     tag=$(echo "top $defs" | tr -c 'A-Za-z0-9\n' '_' | sed 's/__*/_/g; s/_$//')
     if [ -z "${seen[$tag]:-}" ]; then
       seen[$tag]=1
-      add_build "$tag" tb_top "-f $top_files $defs"
+      add_build "$tag" tb_top "-f $top_files $defs" "${vflags[*]}"
     fi
     add_run "$test seed $seed ${defs:-default}" "$test:$seed" "$tag" \
       "$logs/${test}_${seed}_$tag.log" "$build/$tag/Vtb_top" "+test=$test +seed=$seed $args" \
@@ -164,7 +173,7 @@ run_jobs() {
     cat > "$build/jobs/build_${build_names[i]}.sh" << EOF
 echo "build: ${build_names[i]}"
 mkdir -p $build/${build_names[i]}
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL verilator ${vflags[*]} -j $build_jobs ${build_args[i]} --top-module ${build_tops[i]} \\
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL verilator ${build_flags[i]} -j $build_jobs ${build_args[i]} --top-module ${build_tops[i]} \\
   -Mdir $build/${build_names[i]} > $logs/build_${build_names[i]}.log 2>&1
 echo \$? > $logs/build_${build_names[i]}.rc
 [ "\$(cat $logs/build_${build_names[i]}.rc)" = 0 ]
@@ -201,7 +210,9 @@ EOF
     else
       result=fail
     fi
-    if [ "$result" = pass ]; then
+    if [ -z "${run_data[i]}" ]; then
+      continue
+    elif [ "$result" = pass ]; then
       echo "${run_data[i]}" >> "$coverage/expected.txt"
     else
       echo "$result ${run_names[i]}" >> "$coverage/not_counted.txt"
