@@ -192,8 +192,9 @@ and a far latency of 150 cycles.
 | Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 2 of 13 units finished and meet every criterion (set chain, CSR). The front end fails hold in clock tree synthesis (-95.1 ps). The other 10 units were not run (Layout and Gate-Level Runs) | `make pnr` |
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
-| Line coverage of `rtl/` | At least 90% | 99.1% (1,541 of 1,555 lines) on the 56 passing default-geometry runs alone, without the unit testbenches | `dv/coverage/report.py` on those runs, not `make coverage` to the end |
-| Branch coverage of `rtl/` | At least 90% | 99.0% (1,226 of 1,238 branches) on the same runs | As above |
+| Line coverage of `rtl/` | At least 90% | 99.4% (1,565 of 1,575 line points' lines), lowest unit the CSR at 94.9% | `make coverage` report on the 135 passing top-level runs of a `.ci/run` of the whole regression |
+| Branch coverage of `rtl/` | At least 90% | 99.0% (1,239 of 1,252 branches), lowest unit the predictor at 96.3% | As above |
+| Cover points of Porgy-LLC Test Plan | Every point reached | 71 of 72 reached, `cp_placement_run_every_resident` listed as unreachable | As above |
 
 ## Known issues
 
