@@ -177,9 +177,9 @@ and a far latency of 150 cycles.
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.5 with `NEAR_BATCH` 8, 47.9 with 1 | `make test` (`batching`) |
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
-| Victim selector proofs | Every task passes | 54 tasks pass in 25 min 28 s with `FORMAL_JOBS=2` on a loaded machine (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks) | `make formal` |
+| Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
-| Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived, in the run before the predictor, attach, read order, write-back and failed-line changes. After them every line was still in place (`--check`), and m08 was killed again. m30, in the changed write-back engine, was not run again, because its top-level build did not finish in time | `make mutants`, `bash dv/mutants/run.sh --check`, `bash dv/mutants/run.sh m08` |
+| Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` in `.ci/run` |
 | Cell count, whole slice | None stated | 1,247,956 cells, 315,056 µm² | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -341.9 ps, 21 failing endpoints (missed), measured before the predictor, attach and read order changes | `make synth` |
@@ -192,12 +192,19 @@ and a far latency of 150 cycles.
 | Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 2 of 13 units finished and meet every criterion (set chain, CSR). The front end fails hold in clock tree synthesis (-95.1 ps). The other 10 units were not run (Layout and Gate-Level Runs) | `make pnr` |
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
+| `.ci/run`, 8 cores | About 30 minutes | 50 minutes, 240 CPU minutes (lint 1, elab 3, test 113, mutants 109, formal 17), with other jobs on the machine | `.ci/run` |
 | Line coverage of `rtl/` | At least 90% | 99.4% (1,565 of 1,575 line points' lines), lowest unit the CSR at 94.9% | `make coverage` report on the 135 passing top-level runs of a `.ci/run` of the whole regression |
 | Branch coverage of `rtl/` | At least 90% | 99.0% (1,239 of 1,252 branches), lowest unit the predictor at 96.3% | As above |
 | Cover points of Porgy-LLC Test Plan | Every point reached | 71 of 72 reached, `cp_placement_run_every_resident` listed as unreachable | As above |
 
 ## Known issues
 
+- `.ci/run` is too slow for its limits. On 8 cores it took 50 minutes against about 30,
+  and its stages used 240 CPU minutes, so a 2-core machine would need over 120 minutes,
+  past CI's time limit. `make test` (113 CPU minutes) and `make mutants` (109) take nearly
+  all of it. ccache serves only repeated builds, because a mutated module changes almost
+  every generated file of the top-level build. The run was not measured pinned to two
+  cores.
 - The far scheduler unit testbench fails when its build is instrumented for coverage
   (19 of 444,759 checks, "FRB entry read back wrong data") and passes without it, so the
   unit testbenches are built without coverage and do not count towards `make coverage`.
