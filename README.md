@@ -192,7 +192,7 @@ and a far latency of 150 cycles.
 | Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 2 of 13 units finished and meet every criterion (set chain, CSR). The front end fails hold in clock tree synthesis (-95.1 ps). The other 10 units were not run (Layout and Gate-Level Runs) | `make pnr` |
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
-| `.ci/run`, 8 cores | About 30 minutes | 50 minutes, 240 CPU minutes (lint 1, elab 3, test 113, mutants 109, formal 17), with other jobs on the machine | `.ci/run` |
+| `.ci/run`, 8 cores | About 30 minutes | 50 minutes, 240 CPU minutes (lint 1, elab 3, test 110, mutants 109, formal 17), with other jobs on the machine | `.ci/run` |
 | Line coverage of `rtl/` | At least 90% | 99.4% (1,565 of 1,575 line points' lines), lowest unit the CSR at 94.9% | `make coverage` report on the 135 passing top-level runs of a `.ci/run` of the whole regression |
 | Branch coverage of `rtl/` | At least 90% | 99.0% (1,239 of 1,252 branches), lowest unit the predictor at 96.3% | As above |
 | Cover points of Porgy-LLC Test Plan | Every point reached | 71 of 72 reached, `cp_placement_run_every_resident` listed as unreachable | As above |
@@ -201,7 +201,7 @@ and a far latency of 150 cycles.
 
 - `.ci/run` is too slow for its limits. On 8 cores it took 50 minutes against about 30,
   and its stages used 240 CPU minutes, so a 2-core machine would need over 120 minutes,
-  past CI's time limit. `make test` (113 CPU minutes) and `make mutants` (109) take nearly
+  past CI's time limit. `make test` (110 CPU minutes) and `make mutants` (109) take nearly
   all of it. ccache serves only repeated builds, because a mutated module changes almost
   every generated file of the top-level build. The run was not measured pinned to two
   cores.
