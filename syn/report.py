@@ -77,7 +77,9 @@ def unit_table(lines, hierarchy):
             "macros": int(macros),
             "slack": None if slack == "none" else float(slack),
         }
-    expected = ["top"] + [line.strip() for line in hierarchy if line.strip()]
+    # A kept instance inside a unit (u_victim_sel.u_bm) counts towards its unit
+    kept = [re.split(r"[/.]", line.strip())[0] for line in hierarchy if line.strip()]
+    expected = ["top"] + sorted(set(kept))
     missing = [name for name in expected if name not in units]
     if missing:
         fail(f"sta_units.txt has no row for {', '.join(missing)}")
