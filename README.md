@@ -193,7 +193,7 @@ and a far latency of 150 cycles.
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
 | `.ci/run`, 8 cores | About 30 minutes | 50 minutes, 240 CPU minutes (lint 1, elab 3, test 110, mutants 109, formal 17), with other jobs on the machine | `.ci/run` |
-| Line coverage of `rtl/` | At least 90% | 99.4% (1,565 of 1,575 lines that carry a line point), lowest unit the CSR at 94.9% | `make coverage` over the 153 passing top-level runs |
+| Line coverage of `rtl/` | At least 90% | 99.4% (1,565 of 1,575 lines that carry a line point), lowest unit the CSR at 94.9% | `make coverage` over the 143 passing top-level runs |
 | Branch coverage of `rtl/` | At least 90% | 99.0% (1,239 of 1,252 branches), lowest unit the predictor at 96.3% | As above |
 | Cover points of Porgy-LLC Test Plan | Every point reached | 71 of 72 reached, `cp_placement_run_every_resident` listed as unreachable | As above |
 
