@@ -106,8 +106,8 @@ Every top-level Verilator build of `make test` is instrumented for line, branch 
 `build/coverage/data/`. `make coverage` merges the files with `verilator_coverage` and
 prints the figures of each `rtl/` folder and of the whole RTL, then the count of every
 cover point named `cp_*`. Only passing runs are counted, because a run that ends in
-`$fatal` writes no data, and the listed known failures are named as not counted. When no file under `rtl/` or `dv/` has changed since the last
-`make test`, it reuses that run's data. Otherwise it runs the tests first.
+`$fatal` writes no data, and the listed known failures are named as not counted. When no
+file under `rtl/` or `dv/` has changed since the last `make test`, it reuses that run's data. Otherwise it runs the tests first.
 
 A line is covered when every line point that spans it was hit, as in the annotated
 sources. Verilator places line points only in procedural code, so continuous assignments
@@ -132,8 +132,8 @@ uncovered lines and branches in `build/coverage/uncovered.txt` and an lcov file 
 
 CI runs `.ci/run`. It installs the Debian packages it uses, starts `make formal` in the
 background and then calls `make lint`, `make elab`, `make test`, `make coverage` and
-`make mutants`. The proofs are started first because they take longest and share no build
-with the other stages. Every stage runs even when an earlier one failed, and each prints
+`make mutants`. The proofs run beside the other stages because they share no build with
+them. Every stage runs even when an earlier one failed, and each prints
 its wall and CPU time. The run takes `JOBS`, `PAR` and `FORMAL_JOBS` from the environment
 and otherwise sizes them to the machine. The mutant builds run inside their own copy of
 `rtl/` on relative paths, so the repeated baseline builds of tests that share a testbench
