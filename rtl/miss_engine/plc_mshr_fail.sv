@@ -153,6 +153,17 @@ module plc_mshr_fail
   assign repair_o.record = send_idx;
   assign repair_drop_o = rec_wfail_q[repair_idx_i];
 
+  // Match every victim of a group against the live operations
+  logic [TAGS-1:0][MSHRS-1:0] victim_own;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      for (int m = 0; m < MSHRS; m++) begin
+        victim_own[t][m] = {group_tag_i[t], group_set_i} == own_sb[m];
+      end
+    end
+  end
+
   // Look up the drops of every victim in a group
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
@@ -160,7 +171,7 @@ module plc_mshr_fail
       victim_sb = {group_tag_i[t], group_set_i};
       group_drop_o[t] = '0;
       for (int m = 0; m < MSHRS; m++) begin
-        if (live_i[m] && own_sb[m] == victim_sb) group_drop_o[t] |= wfail_q[m];
+        if (live_i[m] && victim_own[t][m]) group_drop_o[t] |= wfail_q[m];
         if (rec_valid_q[m] && rec_sb_q[m] == victim_sb) group_drop_o[t] |= rec_wfail_q[m];
       end
     end
@@ -173,7 +184,7 @@ module plc_mshr_fail
     for (int m = 0; m < MSHRS; m++) begin
       evict_now[m] = 1'b0;
       for (int t = 0; t < TAGS; t++) begin
-        if (group_mask_i[t] && {group_tag_i[t], group_set_i} == own_sb[m]) evict_now[m] = 1'b1;
+        if (group_mask_i[t] && victim_own[t][m]) evict_now[m] = 1'b1;
       end
       evict_now[m] = evict_now[m] && group_take_i && live_i[m] && !evicted_q[m];
     end
