@@ -46,23 +46,48 @@ fi
 mkdir -p "${BUILD:-build}/mutants"
 work=$(cd "${BUILD:-build}/mutants" && pwd)
 
+# Cache the C++ compiles, also when the script is called outside make
+export OBJCACHE=${OBJCACHE-$(command -v ccache > /dev/null && echo ccache)}
+export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+
+# Keep every generated C++ file on its own (no output groups). A mutated line then changes
+# a few files, and ccache serves the rest from the baseline build of the same test bench.
+# Constructors and other run-once code are compiled at -O0, because they are about a
+# third of the compile time and barely show in the run time.
+verilate_flags=(--main --exe --assert --timing -Wno-fatal --output-groups 0 --verilate-jobs 1)
+compile_vars=(OPT_FAST=-O1 OPT_SLOW=-O0)
+
 # Look up the build of one test: file list, top, clock, run arguments
 test_setup() {
   case $1 in
     dv/unit/*)
       files=$1/files.f top=tb args="" source=$1/tb.sv ;;
-    "dv/tb "*)
-      files=dv/tb/tb.f top=tb_top args=${1#dv/tb } source=dv/tb/tb_top.sv ;;
+    dv/tb | "dv/tb "*)
+      files=dv/tb/tb.f top=tb_top args=${1#dv/tb} source=dv/tb/tb_top.sv ;;
     *) return 1 ;;
   esac
   clock=$(grep -oP '#\d+\s+\K\w+(?=\s*=\s*[!~])' "$source" | head -n 1)
 }
 
+# Name the build that a test runs on: its test bench without the run arguments
+config_of() {
+  case $1 in
+    "dv/tb "*) echo dv/tb ;;
+    *) echo "$1" ;;
+  esac
+}
+
+slug() {
+  echo "$1" | tr -c 'A-Za-z0-9\n' '_'
+}
+
 # Copy the RTL into a scratch folder and build one test against the copy. The build runs
-# inside the folder on relative paths, with dv/ linked back to the tree, so that two
-# unmutated copies generate the same C++ and the second one is served by ccache.
+# inside the folder on relative paths, with dv/ linked back to the tree, so that the
+# unchanged files of every copy generate the same C++ and are served by ccache. The C++
+# compile runs as a sub-make without -j, so that it takes its job slots from the schedule.
 build_copy() {
-  local dir=$1 test=$2
+  local dir=$1 test=$2 start=$SECONDS
   rm -rf "$dir"
   mkdir -p "$dir"
   test_setup "$test" || return 1
@@ -73,9 +98,10 @@ build_copy() {
     apply_fault "$dir" || return 2
   fi
 
-  (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL verilator --binary --assert --timing \
-    -Wno-fatal -j 1 -CFLAGS -O1 -f "$files" dv/mutants/mutant_watchdog.sv bind.sv \
-    --top-module "$top" -Mdir obj > build.log 2>&1) || return 3
+  (cd "$dir" && verilator "${verilate_flags[@]}" -f "$files" dv/mutants/mutant_watchdog.sv \
+    bind.sv --top-module "$top" -Mdir obj > build.log 2>&1 &&
+    make -C obj -f "V$top.mk" "${compile_vars[@]}" >> build.log 2>&1) || return 3
+  build_seconds=$((SECONDS - start))
 
   # Make sure the build read the copy and nothing from rtl/
   if [ -L "$dir/rtl" ] || grep -q "$root/rtl/" "$dir/obj/V${top}__ver.d" ||
@@ -95,9 +121,12 @@ apply_fault() {
 
 # Run one built test under the wall-clock limit
 run_copy() {
-  local dir=$1 limit=$2
+  local dir=$1 limit=$2 log=$3 start=$SECONDS status
   # shellcheck disable=SC2086
-  (cd "$dir" && timeout "$wall" "./obj/V$top" $args +mutant_cycles="$limit" > run.log 2>&1)
+  (cd "$dir" && timeout "$wall" "./obj/V$top" $args +mutant_cycles="$limit" < /dev/null > "$log" 2>&1)
+  status=$?
+  run_seconds=$((SECONDS - start))
+  return $status
 }
 
 passed_log() {
@@ -105,21 +134,38 @@ passed_log() {
 }
 
 base_dir() {
-  echo "$work/base-$(echo "$1" | tr -c 'A-Za-z0-9\n' '_')"
+  echo "$work/base-$(slug "$1")"
 }
 
-# Baseline: the unmutated test must pass, and sets the cycle limit
+# Baseline: build each test bench once, then run each of its tests without a fault. A
+# passing run sets the cycle limit of the test's mutants.
 if [ "${1:-}" = "--base" ]; then
-  dir=$(base_dir "$2")
+  config=$2
+  dir=$work/build-$(slug "$config")
   mutated=""
-  if build_copy "$dir" "$2" && run_copy "$dir" 0 && passed_log "$dir/run.log"; then
-    cycles=$(grep -oP 'mutant watchdog: \K\d+(?= cycles)' "$dir/run.log" | tail -n 1)
-    echo "pass ${cycles:-0}" > "$dir/result"
-    echo "base  $2: passed in ${cycles:-0} cycles"
+  built=0
+  build_seconds=0
+  if build_copy "$dir" "$config"; then
+    built=1
+    echo "base  $config: built in $build_seconds s"
   else
-    echo "fail" > "$dir/result"
-    echo "base  $2: not passing (see $dir)"
+    echo "base  $config: build failed (see $dir/build.log)"
   fi
+  while read -r test; do
+    [ "$(config_of "$test")" = "$config" ] || continue
+    result=$(base_dir "$test")
+    rm -rf "$result"
+    mkdir -p "$result"
+    test_setup "$test"
+    if [ "$built" = 1 ] && run_copy "$dir" 0 "$result/run.log" && passed_log "$result/run.log"; then
+      cycles=$(grep -oP 'mutant watchdog: \K\d+(?= cycles)' "$result/run.log" | tail -n 1)
+      echo "pass ${cycles:-0}" > "$result/result"
+      echo "base  $test: passed in ${cycles:-0} cycles, $run_seconds s"
+    else
+      echo "fail" > "$result/result"
+      echo "base  $test: not passing (see $result)"
+    fi
+  done < "$work/tests"
   rm -rf "${dir:?}/obj"
   exit 0
 fi
@@ -129,16 +175,24 @@ if [ "${1:-}" = "--row" ]; then
   IFS=$'\t' read -r id unit mutated line class operator old new test \
     < <(awk -F '\t' -v id="$2" '$1 == id' "$TABLE")
   dir=$work/$id
-  cycles=$(cut -d ' ' -f 2 "$(base_dir "$test")/result")
-  build_copy "$dir" "$test"
-  case $? in
-    0) ;;
-    1) status="build error (unknown test $test)" ;;
-    2) status="line gone" ;;
-    *) status="build error" ;;
-  esac
-  if [ -z "${status:-}" ]; then
-    run_copy "$dir" $((2 * cycles + 10000))
+  build_seconds=0
+  run_seconds=0
+  status=""
+  base=$(cat "$(base_dir "$test")/result" 2> /dev/null || echo "no result")
+  if [[ "$base" != pass* ]]; then
+    status="not run: its test fails without the fault"
+  else
+    build_copy "$dir" "$test"
+    case $? in
+      0) ;;
+      1) status="build error (unknown test $test)" ;;
+      2) status="line gone" ;;
+      *) status="build error" ;;
+    esac
+  fi
+  if [ -z "$status" ]; then
+    cycles=${base#pass }
+    run_copy "$dir" $((2 * cycles + 10000)) run.log
     rc=$?
     if [ $rc -eq 124 ]; then
       status="time-out after ${wall} s (not a kill)"
@@ -152,10 +206,12 @@ if [ "${1:-}" = "--row" ]; then
       status="killed (test failed)"
     fi
   fi
+  mkdir -p "$dir"
   echo "$status" > "$dir/result"
   # Keep the copy and the logs, drop the objects (about 250 MB a build)
   rm -rf "${dir:?}/obj"
-  printf '%s  %-16s %-8s %-15s %s\n' "$id" "$unit" "$class" "$operator" "$status"
+  printf '%s  %-16s %-8s %-15s %-40s build %4d s, run %4d s\n' "$id" "$unit" "$class" "$operator" \
+    "$status" "$build_seconds" "$run_seconds"
   exit 0
 fi
 
@@ -179,33 +235,45 @@ fi
 runnable=$(awk -F '\t' -v ready="$([ -e dv/mutants/top_ready ] && echo 1)" \
   'ready == "1" || $9 !~ /^dv\/tb /' <<< "$rows")
 not_run=0
+cut -f 9 <<< "$runnable" | sort -u | grep -v '^$' > "$work/tests"
 
-# Build and run each test once without a fault
-echo "mutants: $(wc -l <<< "$rows") rows, checking their tests with $jobs jobs"
-cut -f 9 <<< "$runnable" | sort -u | grep -v '^$' |
-  xargs -d '\n' -P "$jobs" -I {} bash "$0" --base {}
-
-# Run the mutants whose test passes
-echo "mutants: running the faults"
+# List the rows that wait for the top-level tests
 : > "$work/queue"
 while IFS=$'\t' read -r id unit file line class operator old new test; do
   if [[ "$test" == "dv/tb "* && ! -e dv/mutants/top_ready ]]; then
-    reason="not run: top-level tests not passing yet"
-  elif ! grep -q '^pass' "$(base_dir "$test")/result" 2> /dev/null; then
-    reason="not run: test not passing yet"
+    printf '%s  %-16s %-8s %-15s %s\n' "$id" "$unit" "$class" "$operator" \
+      "not run: top-level tests not passing yet"
+    not_run=$((not_run + 1))
   else
     rm -rf "${work:?}/$id"
-    echo "$id" >> "$work/queue"
-    continue
+    echo "$id $(slug "$(config_of "$test")")" >> "$work/queue"
   fi
-  printf '%s  %-16s %-8s %-15s %s\n' "$id" "$unit" "$class" "$operator" "$reason"
-  not_run=$((not_run + 1))
 done <<< "$rows"
-xargs -r -P "$jobs" -I {} bash "$0" --row {} < "$work/queue"
+
+# Schedule the baselines and the mutants in one make run, top-level test bench first
+# because its baseline build is the longest. Each mutant waits only for the baseline of its
+# own test bench, so the unit rows start while the top-level baseline is still building.
+schedule=$work/schedule.mk
+{
+  echo "all:"
+  while read -r test; do
+    config_of "$test"
+  done < "$work/tests" | sort -u | awk '$0 == "dv/tb" { print; next } { rest = rest $0 "\n" } END { printf "%s", rest }' |
+    while read -r config; do
+      printf 'all: base_%s\nbase_%s:\n\t+@bash %s --base %q\n' \
+        "$(slug "$config")" "$(slug "$config")" "$0" "$config"
+    done
+  while read -r id config; do
+    printf 'all: row_%s\nrow_%s: base_%s\n\t+@bash %s --row %s\n' "$id" "$id" "$config" "$0" "$id"
+  done < "$work/queue"
+} > "$schedule"
+
+echo "mutants: $(wc -l <<< "$rows") rows on $(cut -d ' ' -f 2 "$work/queue" | sort -u | wc -l) builds, $jobs jobs"
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -k -s -f "$schedule" -j "$jobs" all
 
 # Count the outcomes
 killed=0 failed=0 waived=0
-for id in $(cat "$work/queue"); do
+for id in $(cut -d ' ' -f 1 "$work/queue"); do
   status=$(cat "$work/$id/result" 2> /dev/null || echo "no result")
   reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$waivers" 2> /dev/null)
   if [[ "$status" == killed* ]]; then
@@ -214,6 +282,7 @@ for id in $(cat "$work/queue"); do
     echo "$id  survived, waived: $reason"
     waived=$((waived + 1))
   else
+    [ "$status" = "no result" ] && echo "$id  no result"
     failed=$((failed + 1))
   fi
 done
