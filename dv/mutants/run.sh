@@ -52,10 +52,9 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
 # Keep every generated C++ file on its own (no output groups). A mutated line then changes
-# a few files, and ccache serves the rest from the baseline build of the same test bench.
-# Constructors and other run-once code are compiled at -O0, because they are about a
-# third of the compile time and barely show in the run time.
-verilate_flags=(--main --exe --assert --timing -Wno-fatal --output-groups 0 --verilate-jobs 1)
+# a few files, and ccache serves the rest from the baseline build of the same testbench.
+# The function split and the optimization levels are those of the test builds.
+verilate_flags=(--main --exe --assert --timing -Wno-fatal --output-groups 0 --output-split-cfuncs 1000 --verilate-jobs 1)
 compile_vars=(OPT_FAST=-O1 OPT_SLOW=-O0)
 
 # Look up the build of one test: file list, top, clock, run arguments
@@ -70,7 +69,7 @@ test_setup() {
   clock=$(grep -oP '#\d+\s+\K\w+(?=\s*=\s*[!~])' "$source" | head -n 1)
 }
 
-# Name the build that a test runs on: its test bench without the run arguments
+# Name the build that a test runs on: its testbench without the run arguments
 config_of() {
   case $1 in
     "dv/tb "*) echo dv/tb ;;
@@ -137,7 +136,7 @@ base_dir() {
   echo "$work/base-$(slug "$1")"
 }
 
-# Baseline: build each test bench once, then run each of its tests without a fault. A
+# Baseline: build each testbench once, then run each of its tests without a fault. A
 # passing run sets the cycle limit of the test's mutants.
 if [ "${1:-}" = "--base" ]; then
   config=$2
@@ -250,9 +249,9 @@ while IFS=$'\t' read -r id unit file line class operator old new test; do
   fi
 done <<< "$rows"
 
-# Schedule the baselines and the mutants in one make run, top-level test bench first
+# Schedule the baselines and the mutants in one make run, top-level testbench first
 # because its baseline build is the longest. Each mutant waits only for the baseline of its
-# own test bench, so the unit rows start while the top-level baseline is still building.
+# own testbench, so the unit rows start while the top-level baseline is still building.
 schedule=$work/schedule.mk
 {
   echo "all:"

@@ -18,9 +18,11 @@ known_file=dv/tests/cases/known_failures.txt
 # Instrument the top-level builds for coverage, unless COVERAGE=0
 # The unit testbenches are built without it, because the far scheduler bench fails when
 # its build is instrumented (listed in the README known issues).
-# Run-once code (constructors, coverage point setup) is compiled at -O0. It is about a
-# third of a top-level compile at -O1 and does not show in the run time.
-plain_flags=(--binary --assert --timing -Wno-fatal -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0)
+# Split the generated functions at 1000 statements, because GCC takes far longer on the
+# 20,000-line evaluation functions than on the same code in pieces (a top-level compile
+# drops by about half, a run slows by about 13%). Run-once code (constructors, coverage
+# point setup) is compiled at -O0, because it does not show in the run time.
+plain_flags=(--binary --assert --timing -Wno-fatal --output-split-cfuncs 1000 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0)
 vflags=("${plain_flags[@]}")
 if [ "${COVERAGE:-1}" != 0 ]; then
   vflags+=(--coverage-line --coverage-user)
