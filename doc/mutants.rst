@@ -27,19 +27,28 @@ For each row the script copies ``rtl/`` to ``build/mutants/<id>/``, finds the ol
 the given line (or, when edits above it have moved it, at the nearest line with that text,
 unless two are equally near), and writes the new text into the copy. Indentation is
 ignored in the match, because a reformatted port list realigns the lines around it. It
-then rewrites the test's file lists to point at the copy, builds the test with Verilator
-and runs it. The build is rejected if it read any file from ``rtl/`` or did not read the
-mutated file.
-Before the mutants, every test that a selected row needs is built and run once without a
-fault. A test that does not pass then leaves its rows unrun, and its cycle count sets the
-watchdog.
+then builds the test with Verilator inside the copy, on relative paths, and runs it. The
+build is rejected if it read any file from ``rtl/`` or did not read the mutated file.
+
+Each testbench that a selected row needs is built once without a fault, and every test
+of the selected rows is run on that build. The cycle count of the run sets the watchdog
+of its mutants. When a test does not pass without the fault, its rows are not run and
+count as failed.
+
+The builds keep every generated C++ file apart (Verilator ``--output-groups 0``), so a
+mutated line changes only the few files that hold its logic. ccache serves the other
+files from the baseline build of the same testbench, and a top-level mutant builds in
+about a minute instead of about ten. The builds use the function split and optimization
+levels of ``make test``.
 
 A watchdog module is bound into the testbench top. It stops a mutant at twice the
 unmutated cycle count plus 10,000 cycles, and that stop counts as a kill. A run that is
 still going after ``MUTANT_TIMEOUT`` seconds of wall-clock time (600 by default) is cut off
-and is not a kill. ``JOBS`` (2 by default) sets how many builds and runs go in parallel.
-Each build uses one core. You can check that every row's line is still in place, without
-building anything, with ``bash dv/mutants/run.sh --check``.
+and is not a kill. The baselines and the mutants run in one make schedule, ``JOBS`` (2 by
+default) at a time, and the C++ compiles of a build take their slots from the same
+schedule. A mutant waits only for the baseline of its own testbench. You can check that
+every row's line is still in place, without building anything, with
+``bash dv/mutants/run.sh --check``.
 
 The script prints one line per mutant and ends with ``N passed, N failed``. It exits with
 an error when any row counts as failed.
@@ -60,8 +69,8 @@ an error when any row counts as failed.
      - failed, and the row leaves the table
    * - time-out
      - failed, because it is not a kill
-   * - not run: test not passing yet
-     - not counted
+   * - not run: its test fails without the fault
+     - failed
    * - not run: top-level tests not passing yet
      - not counted
 
