@@ -130,15 +130,29 @@ uncovered lines and branches in `build/coverage/uncovered.txt` and an lcov file 
 
 ### CI
 
-CI runs `.ci/run`. It installs the Debian packages it uses, starts `make formal` in the
-background and then calls `make lint`, `make elab`, `make test`, `make coverage` and
-`make mutants`. The proofs run beside the other stages because they share no build with
-them. Every stage runs even when an earlier one failed, and each prints
-its wall and CPU time. The run takes `JOBS`, `PAR` and `FORMAL_JOBS` from the environment
-and otherwise sizes them to the machine. The mutant builds run inside their own copy of
-`rtl/` on relative paths, so the repeated baseline builds of tests that share a testbench
-and geometry are served from ccache. A mutated build gains little from the cache, because
-the mutated line changes nearly every generated file (205 of 210 files missed for m20).
+CI runs `.ci/run`. It installs the Debian packages it uses, starts `make formal` and
+`make elab` in the background, because they share no build with the other stages, and
+then calls `make lint`, `make test`, `make coverage` and `make mutants`. Every stage runs
+even when an earlier one failed, and each prints its wall and CPU time. The run ends with
+its whole wall time, the load average and the CPU time of all stages together. It takes
+`JOBS`, `PAR` and `FORMAL_JOBS` from the environment and otherwise sizes them to the
+machine.
+
+Nearly all of the CPU time goes into the C++ compiles of the Verilator builds, so the
+builds are set up to compile as little as possible:
+
+- The generated functions are split at 1,000 statements (`--output-split-cfuncs 1000`).
+  GCC takes far longer on the 20,000-line evaluation functions than on the same code in
+  pieces. A top-level compile drops by about half, and a run slows by about 13%.
+- The evaluation code is compiled at `-O1` and the run-once code (constructors, coverage
+  point setup) at `-O0`.
+- `make coverage` reads the data of `make test`, so each instrumented top-level build is
+  built once.
+- `make mutants` builds each testbench once without a fault, and runs every baseline test
+  on that build. The mutant builds keep every generated file apart
+  (`--output-groups 0`), so ccache serves every file that the mutated line does not
+  change. A top-level mutant then builds in about a minute instead of about five CPU
+  minutes.
 
 ## Repository layout
 
