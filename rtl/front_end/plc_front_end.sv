@@ -345,6 +345,7 @@ module plc_front_end
       .DEPTH(WDB_ENTRIES)
   ) u_wdb (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (take_write && write_legal),
       .wr_addr_i(wdb_next),
       .wr_data_i({s_axi_wstrb_i, s_axi_wdata_i}),

@@ -240,6 +240,7 @@ module plc_resp_sched
       .DEPTH(RBUF_ENTRIES)
   ) u_rbuf (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (rbuf_wr_en),
       .wr_addr_i(rbuf_wr_idx),
       .wr_data_i(rbuf_wr_data),

@@ -364,6 +364,7 @@ module plc_miss_engine
       .DEPTH(MOVE_ENTRIES)
   ) u_move_buf (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (move_wr_en_i),
       .wr_addr_i(move_wr_idx_i),
       .wr_data_i(move_wr_data_i),

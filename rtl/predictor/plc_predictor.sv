@@ -130,6 +130,7 @@ module plc_predictor
       .DEPTH(PRED_SETS)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (init_q || merge_q),
       .wr_addr_i(init_q ? init_index_q : merge_index),
       .wr_data_i(init_q ? empty_row() : row_new),

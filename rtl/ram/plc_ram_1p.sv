@@ -1,11 +1,14 @@
 // One-port RAM
 
+`include "plc_assert.svh"
+
 module plc_ram_1p #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              en_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
@@ -151,11 +154,7 @@ module plc_ram_1p #(
     end
   end
 
-`ifndef SYNTHESIS
   // Check address range
-  a_addr_range :
-  assert property (@(posedge clk_i) en_i |-> 32'(addr_i) < DEPTH)
-  else $error("address out of range in %m");
-`endif
+  `PLC_ASSERT(a_addr_range, en_i |-> 32'(addr_i) < DEPTH)
 
 endmodule

@@ -1,11 +1,14 @@
 // Two-port RAM, one read and one write
 
+`include "plc_assert.svh"
+
 module plc_ram_1r1w #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              wr_en_i,
     input  logic [ADDR_W-1:0] wr_addr_i,
     input  logic [ WIDTH-1:0] wr_data_i,
@@ -163,14 +166,8 @@ module plc_ram_1r1w #(
     end
   end
 
-`ifndef SYNTHESIS
   // Check address ranges
-  a_wr_addr_range :
-  assert property (@(posedge clk_i) wr_en_i |-> 32'(wr_addr_i) < DEPTH)
-  else $error("write address out of range in %m");
-  a_rd_addr_range :
-  assert property (@(posedge clk_i) rd_en_i |-> 32'(rd_addr_i) < DEPTH)
-  else $error("read address out of range in %m");
-`endif
+  `PLC_ASSERT(a_wr_addr_range, wr_en_i |-> 32'(wr_addr_i) < DEPTH)
+  `PLC_ASSERT(a_rd_addr_range, rd_en_i |-> 32'(rd_addr_i) < DEPTH)
 
 endmodule

@@ -166,6 +166,7 @@ module plc_attach
       .DEPTH(MSHRS * SB_LINES)
   ) u_attach_tail (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (attach_take),
       .wr_addr_i(attach_tail_addr),
       .wr_data_i(RBUF_IDX_W'(hold_req_i.req.index)),
@@ -179,6 +180,7 @@ module plc_attach
       .DEPTH(MSHRS * SB_LINES)
   ) u_fill_tail (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (attach_take),
       .wr_addr_i(attach_tail_addr),
       .wr_data_i(RBUF_IDX_W'(hold_req_i.req.index)),
@@ -212,6 +214,7 @@ module plc_attach
       .DEPTH(RBUF_ENTRIES)
   ) u_link (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (link_wr_q),
       .wr_addr_i(link_wr_idx_q),
       .wr_data_i(link_t'{more: link_more_q, rbuf: attach_tail}),

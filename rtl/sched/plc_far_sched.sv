@@ -235,6 +235,7 @@ module plc_far_sched
       .DEPTH(FRB_ENTRIES)
   ) u_rd_info (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (ar_take),
       .wr_addr_i(pick_q),
       .wr_data_i(rd_info_t'{rd_req_i.line_addr, rd_req_i.mshr, rd_req_i.line}),
@@ -311,6 +312,7 @@ module plc_far_sched
       .DEPTH(FRB_ENTRIES)
   ) u_frb (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (frb_wr_en),
       .wr_addr_i(frb_wr_idx),
       .wr_data_i(frb_wr_data),
@@ -407,6 +409,7 @@ module plc_far_sched
       .DEPTH(WBB_ENTRIES)
   ) u_wr_info (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (wr_take),
       .wr_addr_i(wr_req_i.wbb),
       .wr_data_i(wr_req_i.line_addr),

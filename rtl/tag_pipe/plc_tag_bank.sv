@@ -140,6 +140,7 @@ module plc_tag_bank
       .DEPTH(BANK_SETS)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (ram_en),
       .we_i   (ram_we),
       .addr_i (ram_addr),

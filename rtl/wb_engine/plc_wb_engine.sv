@@ -165,6 +165,7 @@ module plc_wb_engine
       .DEPTH(GROUPS)
   ) u_layout (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (group_take),
       .wr_addr_i(free_group),
       .wr_data_i(layout_in),
@@ -611,6 +612,7 @@ module plc_wb_engine
       .DEPTH(WBB_ENTRIES)
   ) u_wbb (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (wbb_wr_en_i),
       .wr_addr_i(wbb_wr_idx_i),
       .wr_data_i(wbb_wr_data_i),
