@@ -733,7 +733,7 @@ module tb;
             // An unpinned source may be read out afresh
             source = WR_ENTRIES + $urandom_range(0, FWD_SOURCES - 1);
             if (wbb_pins[source] == 0 && $urandom_range(0, 1) == 1) begin
-              wbb_mem[source] = random_data();
+              wbb_mem[source] <= random_data();
               wbb_filled_at[source] = cycle + $urandom_range(0, fill_delay_max);
             end
             wbb_pins[source]++;
