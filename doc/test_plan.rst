@@ -16,7 +16,10 @@ models and answers the near and far ports with memory models that have their own
 latency, jitter, ready patterns and error injection. A test can also hold the R of
 chosen lines in a memory model until it releases them, which fixes the order of a
 response against later decisions on every seed. The default near latency is 40
-cycles and the default far latency is 150 cycles. Every accepted entry is passed to the
+cycles and the default far latency is 150 cycles. The near memory model accepts 64
+outstanding reads and 64 outstanding writes, and the far memory model 160 of each. The
+requirements give the far side 160 outstanding line reads and no separate write limit, and
+a stream of misses over dirty victims writes as many lines as it reads. Every accepted entry is passed to the
 reference model over DPI in acceptance order. At the end of a test the slice is drained,
 and the testbench compares every response and its data, the decision trace, the far
 write-backs, the tag dump, the counters and the error status with the model. The tag

@@ -73,6 +73,7 @@ class tb_env;
     near_mem.addr_limit = longint'(SETS) * ROW_SLOTS * 64;
     rng = new(longint'(seed) * 4 + 3);
     far_mem = new("far", far_vif, rng, 1'b1, FAR_RD_MAX, 150);
+    far_mem.write_limit = FAR_RD_MAX;
     far_mem.slice_id = slice_id;
     sb = new(up_vif, apb_vif, slice_vif, near_mem, far_mem);
     hint_counter = 256 + (seed % 256) * 97;
