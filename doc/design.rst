@@ -387,26 +387,90 @@ failed MSHRs wait for repairs, and each can free itself once the older failure o
 index has been repaired. When a request is accepted, at most 16 live operations and the 3
 decisions ahead of it in the pipeline can still fail behind it, which is fewer than the
 32 places in MSHRs and records, so one MSHR always becomes free.
-=======
+
 Write-back engine
 =================
 
-Every decision that evicts dirty residents hands one victim group, and each evicted dirty
-resident in it is a victim record. A record holds the tag of its super-block and the
-dirty lines it has not yet written back, in flops, and its group holds the set. When the
-set chain gives the group its turn, the engine reads the dirty lines out of the row one
-per cycle into write-back buffer entries. An entry is sent as a far write once its data
-is in and it is released by the per-line order below. The far B clears the line in the
-record, and the group is freed once it has read out every line and received every B.
+Every decision that evicts dirty residents hands one victim group, and each evicted
+resident with dirty lines in it is a victim record. A record holds the tag of its
+super-block and the dirty lines it has not yet written back, in flops. Its group holds the
+set and its age against the other groups, and the start slot and present lines of each
+victim go into one row of the victim layout RAM. When the set chain gives a group its
+turn, the engine reads its dirty lines out of the near row into write-back buffer
+entries. An entry is sent as a far write once its data is in and the per-line order below
+releases it. The far B clears the line in the record, and the group is freed once every
+line has been read out and has received its B.
+
+Read-out
+--------
+
+The read-out is a pipeline of four stages that passes one line per cycle, from one victim
+to the next and from one group to the next without an empty cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - Pick
+     - Takes the oldest group whose chain turn has come and whose read-out has not
+       started, marks it started and reads its layout row. The group then waits in this
+       stage as the next group.
+   * - Scan
+     - Holds the current group with its layout row and a copy of its record lines. Each
+       cycle it passes on the lowest remaining line of the lowest victim that still has
+       one. In the cycle it passes the last line, it takes the next group.
+   * - Slot
+     - Adds the start slot of the victim and the number of its present lines below the
+       line, modulo the row.
+   * - Request
+     - Takes a free write-back buffer entry, records the group, victim and line of the
+       entry and offers the near read to the near scheduler.
+
+The layout row arrives one cycle after the pick. When the scan stage takes the group in
+that cycle, it uses the read data directly, so a stream of one-line groups also keeps
+the rate. Otherwise the row is kept in a register, and the engine never relies on the RAM
+holding its read data. Each stage keeps its line while the stage after it is full, and
+the request stage also waits for a free write-back buffer entry. A full buffer therefore
+stops the read-out without losing or repeating a line.
+
+The last line of a group carries a flag, and the read-out of the group is done when the
+near scheduler takes the read of that line. In the next cycle the engine reports the
+group done to the set chain and raises its bit of ``grp_read``. Younger operations of the
+set can then hand their near operations, and the near scheduler keeps their writes to the
+old slots behind the read-out reads (Ordering model, item 10). A group that has no line
+left when it is picked, because every dirty line was dropped as failed, is done one cycle
+after its pick and never enters the scan stage.
+
+A group counts as started from its pick. After that its record lines change only through
+the B of its own entries, which cannot come before the lines are read out, so the copy in
+the scan stage stays exact. A late failed-line drop names only a group that has not
+started (Failed far reads), and the engine asserts it.
+
+Group count
+-----------
+
+A group lives from its hand-off to the B of its last far write. On a dirty stream of
+16-line victims at a near latency of 40 cycles and a far latency of 150 cycles, that is
+about 2 cycles to the pick, 16 cycles of read-out, 42 cycles to the near data, 3 cycles of
+order look-up and 150 cycles of far write, or about 215 cycles. At one super-block miss
+every 17.8 cycles about 12 groups are live. The 16 groups allow a lifetime of 285 cycles
+before a placement waits for a group.
+
+The dirty lines leave at 0.9 lines per cycle, so the far port must accept about 135 far
+writes outstanding at a 150-cycle write latency. A far memory that accepts fewer limits
+the stream to that count divided by the write latency, whatever the engine does.
 
 Far writes of one line
 ----------------------
 
 When an entry is allocated, it looks up the youngest older record of the same set that
-still has to write the line. Groups of one set read out in age order, so that record's
-entry already exists. The new entry is linked behind it and released by its B. An entry
-without such a record is released as soon as the look-up ends, three cycles after the
-allocation, which is well before its near read data arrives.
+still has to write the line. A group starts only after the older operations of its set are
+done, so groups of one set read out in age order and that record's entry already exists.
+The new entry is linked behind it and released by its B. An entry without such a record is
+released as soon as the look-up ends, three cycles after the allocation, which is well
+before its near read data arrives.
 
 Forwarding
 ----------
@@ -429,9 +493,13 @@ is used, because an older one can hold data that a later write replaced (review 
      - The entry is pinned, and the read is forwarded. ``FAR_FORWARDS`` counts it when
        the far scheduler takes it.
    * - The youngest record has not read the line out yet
-     - The line goes back to its MSHR and waits until that group has finished its
+     - The line goes back to its MSHR and waits until that group is done with its
        read-out or has ended, then it is looked up again. The other lines of the MSHR
        keep issuing.
+
+A line of a group that is being read out has a buffer entry from its request stage on.
+Until then, a look-up finds the record without an entry and sends the line back, and the
+group's ``grp_read`` bit wakes it once every line has an entry.
 
 A look-up takes four cycles from the pick of the far read. The record match is a CAM over
 the record registers in two stages (tag, set and line, then the youngest group), and the
@@ -573,10 +641,22 @@ Buffers and resources
      - Retirement
    * - Victim groups
      - 16
-     - Up to ``TAGS`` victims
+     - Set, age and up to ``TAGS`` victim records
      - Flops
      - Every decision that evicts dirty lines
      - Last far B
+   * - Victim layouts
+     - 16
+     - Start slot and present lines of up to ``TAGS`` victims
+     - 1R1W
+     - With the group
+     - With the group
+   * - Read-out stages
+     - Next group, current group, one line in each of two stages
+     - Layout row and record lines of a group, or one line
+     - Flops
+     - Pick of a started group
+     - Near scheduler taking the read
    * - Attached-read links
      - 256
      - Previous read and a flag
@@ -818,11 +898,11 @@ such an array must never be read and written in the same cycle.
      - ``fakeregfile_32x46``
      - 12
    * - Victim layouts
-     - 16 x 1,088
+     - 16 x 576
      - ``fakeregfile_32x46``
-     - 24
+     - 13
 
-The default build holds 169 macros. The macro tiling is not simulated by the tests,
+The default build holds 158 macros. The macro tiling is not simulated by the tests,
 which run the behavioral arrays.
 
 Elaboration checks
