@@ -601,7 +601,12 @@ run.
        against earlier snapshots of the live groups, far write order and data per line,
        and forwarded data taken from the youngest older record. Late far read failures
        name one group that waits behind an older group of its set, and the line must be
-       dropped from that group only while other records of the same line still write it
+       dropped from that group only while other records of the same line still write it.
+       Three directed bursts follow, each handed while the chain holds the groups. In the
+       first, 14 groups of 14 sets, a third of them of one line, must read out one line in
+       every cycle from the first near read to the last while the near port is always
+       ready. The second reads out 12 groups of one set in turn, and the third 14 groups
+       of three sets under a slow near port.
 
 Murphi cases
 ============

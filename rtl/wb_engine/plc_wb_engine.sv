@@ -10,34 +10,34 @@ module plc_wb_engine
     input logic [SLICE_W-1:0] slice_id_i,
 
     // Victim groups
-    input  logic                          group_valid_i,
-    input  victim_group_t                 group_i,
-    output logic                          group_ready_o,
-    output logic          [  GROUP_W-1:0] group_idx_o,
-    output logic                          chain_grp_alloc_o,
-    input  logic          [   GROUPS-1:0] chain_grp_go_i,
-    output logic          [   GROUPS-1:0] chain_grp_done_o,
-    output logic          [   GROUPS-1:0] grp_live_o,
-    output logic          [   GROUPS-1:0] grp_read_o,
+    input  logic                        group_valid_i,
+    input  victim_group_t               group_i,
+    output logic                        group_ready_o,
+    output logic          [GROUP_W-1:0] group_idx_o,
+    output logic                        chain_grp_alloc_o,
+    input  logic          [ GROUPS-1:0] chain_grp_go_i,
+    output logic          [ GROUPS-1:0] chain_grp_done_o,
+    output logic          [ GROUPS-1:0] grp_live_o,
+    output logic          [ GROUPS-1:0] grp_read_o,
 
     // Failed lines dropped from write-backs
-    input  line_vec_t     [     TAGS-1:0] group_drop_i,
-    input  logic                          late_drop_valid_i,
-    input  logic          [  GROUP_W-1:0] late_drop_group_i,
-    input  logic          [SB_ADDR_W-1:0] late_drop_sb_i,
-    input  logic          [   LINE_W-1:0] late_drop_line_i,
+    input line_vec_t [     TAGS-1:0] group_drop_i,
+    input logic                      late_drop_valid_i,
+    input logic      [  GROUP_W-1:0] late_drop_group_i,
+    input logic      [SB_ADDR_W-1:0] late_drop_sb_i,
+    input logic      [   LINE_W-1:0] late_drop_line_i,
 
     // Far read look-ups
-    input  logic                          fwd_query_valid_i,
-    input  logic          [SB_ADDR_W-1:0] fwd_query_sb_i,
-    input  logic          [   LINE_W-1:0] fwd_query_line_i,
-    input  logic          [   GROUPS-1:0] fwd_query_mask_i,
-    output logic                          fwd_wait_o,
-    output logic                          fwd_hit_o,
-    output logic          [WBB_IDX_W-1:0] fwd_wbb_o,
-    output logic          [  GROUP_W-1:0] fwd_group_o,
-    input  logic          [WBB_IDX_W-1:0] fwd_check_idx_i,
-    output logic                          fwd_filled_o,
+    input  logic                 fwd_query_valid_i,
+    input  logic [SB_ADDR_W-1:0] fwd_query_sb_i,
+    input  logic [   LINE_W-1:0] fwd_query_line_i,
+    input  logic [   GROUPS-1:0] fwd_query_mask_i,
+    output logic                 fwd_wait_o,
+    output logic                 fwd_hit_o,
+    output logic [WBB_IDX_W-1:0] fwd_wbb_o,
+    output logic [  GROUP_W-1:0] fwd_group_o,
+    input  logic [WBB_IDX_W-1:0] fwd_check_idx_i,
+    output logic                 fwd_filled_o,
 
     // Read-outs into the WBB
     output logic                      near_valid_o,
@@ -64,7 +64,7 @@ module plc_wb_engine
     output logic                        writeback_o
 );
 
-  localparam int unsigned VICTIM_W = SLOT_W + 2 * SB_LINES;
+  localparam int unsigned VICTIM_W = SLOT_W + SB_LINES;
   localparam int unsigned PENDING_W = $clog2(TAGS * SB_LINES + 1);
   // Forwards in flight sit in the look-up result, the miss engine queue or the far scheduler
   localparam int unsigned PIN_W = 4;
@@ -72,7 +72,6 @@ module plc_wb_engine
   typedef struct packed {
     logic [SLOT_W-1:0] start;
     line_vec_t present;
-    line_vec_t dirty;
   } layout_t;
 
   typedef struct packed {
@@ -81,19 +80,11 @@ module plc_wb_engine
     logic [LINE_W-1:0]  line;
   } entry_info_t;
 
-  typedef enum logic [2:0] {
-    SCAN_IDLE,
-    SCAN_SEEK,
-    SCAN_LOAD,
-    SCAN_LINES,
-    SCAN_FINISH
-  } scan_state_e;
-
   // Group slots
   logic [GROUPS-1:0] live_q;
+  logic [GROUPS-1:0] started_q;
   logic [GROUPS-1:0] readout_done_q;
   logic [GROUPS-1:0][SET_W-1:0] group_set_q;
-  logic [GROUPS-1:0][TAGS-1:0] dirty_victim_q;
   logic [GROUPS-1:0][TAGS-1:0][TAG_W-1:0] victim_tag_q;
   logic [PENDING_W-1:0] pending_q[GROUPS];
   // Victim records, each with the dirty lines it has not yet written back
@@ -151,12 +142,12 @@ module plc_wb_engine
   // Store victim layouts for the read-out
   layout_t [TAGS-1:0] layout_in;
   layout_t [TAGS-1:0] layout_out;
-  logic layout_rd_en;
-  logic [GROUP_W-1:0] active_group_q;
+  logic pick_take;
+  logic [GROUP_W-1:0] pick_group;
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
-      layout_in[t] = '{group_i.victim[t].start, group_i.victim[t].present, kept_dirty[t]};
+      layout_in[t] = '{group_i.victim[t].start, group_i.victim[t].present};
     end
   end
 
@@ -168,131 +159,145 @@ module plc_wb_engine
       .wr_en_i  (group_take),
       .wr_addr_i(free_group),
       .wr_data_i(layout_in),
-      .rd_en_i  (layout_rd_en),
-      .rd_addr_i(active_group_q),
+      .rd_en_i  (pick_take),
+      .rd_addr_i(pick_group),
       .rd_data_o(layout_out)
   );
 
-  // Choose the next group whose chain turn has come
+  // Pick the oldest group whose chain turn has come
   logic [GROUPS-1:0] ready_groups;
-  logic ready_found;
-  logic [GROUP_W-1:0] ready_group;
+  logic [GROUPS-1:0] oldest_ready;
+  logic pick_found;
+  logic pick_empty;
 
-  assign ready_groups = chain_grp_go_i & live_q & ~readout_done_q;
+  assign ready_groups = chain_grp_go_i & live_q & ~started_q;
 
   always_comb begin
-    ready_found = 1'b0;
-    ready_group = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (ready_groups[g]) begin
-        ready_found = 1'b1;
-        ready_group = GROUP_W'(g);
+    pick_found = 1'b0;
+    pick_group = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      oldest_ready[g] = ready_groups[g] && (ready_groups & older_q[g]) == '0;
+      if (oldest_ready[g]) begin
+        pick_found = 1'b1;
+        pick_group |= GROUP_W'(g);
       end
     end
   end
 
-  // Walk victims and their dirty lines
-  scan_state_e state_q;
-  logic [TAGS-1:0] victims_left_q;
-  logic [WAY_W-1:0] victim_q;
-  logic [TAG_W-1:0] victim_tag_cur_q;
-  logic [SLOT_W-1:0] start_q;
-  line_vec_t present_q;
-  line_vec_t todo_q;
+  // Next group, waiting for the scan stage
+  // The layout row is on the RAM output only in the cycle after the pick. It is kept in
+  // next_row_q when the scan stage is busy then, because the macros need not hold it.
+  logic next_valid_q;
+  logic next_fresh_q;
+  logic [GROUP_W-1:0] next_group_q;
+  layout_t [TAGS-1:0] next_row_q;
+  layout_t [TAGS-1:0] next_row;
+  logic next_move;
+
+  assign next_row   = next_fresh_q ? layout_out : next_row_q;
+  assign pick_empty = record_lines_q[pick_group] == '0;
+  assign pick_take  = pick_found && (!next_valid_q || next_move);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_fresh_q <= 1'b0;
+    end else begin
+      next_fresh_q <= pick_take && !pick_empty;
+      if (pick_take && !pick_empty) next_valid_q <= 1'b1;
+      else if (next_move) next_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_take && !pick_empty) next_group_q <= pick_group;
+    if (next_fresh_q) next_row_q <= layout_out;
+  end
+
+  // Scan the current group, one line per cycle
+  logic cur_valid_q;
+  logic [GROUP_W-1:0] cur_group_q;
+  layout_t [TAGS-1:0] cur_row_q;
+  line_vec_t [TAGS-1:0] cur_todo_q;
+  logic [TAGS-1:0] victim_left;
+  logic [WAY_W-1:0] scan_victim;
+  line_vec_t scan_todo;
   line_vec_t lowest;
   logic [LINE_W-1:0] lowest_line;
-  logic [WAY_W-1:0] next_victim;
+  logic scan_last;
+  logic scan_take;
   logic stage_b_valid_q, stage_c_valid_q;
-  logic stage_b_take, stage_c_take;
-  logic group_finished;
+  logic stage_c_take;
 
-  assign lowest = todo_q & (~todo_q + 1'b1);
+  // Find the lowest line of every victim at once, then choose the victim
+  line_vec_t [TAGS-1:0] victim_lowest;
+  logic [TAGS-1:0] victim_one;
+
+  always_comb begin
+    scan_victim = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      victim_left[t] = cur_todo_q[t] != '0;
+      victim_lowest[t] = cur_todo_q[t] & (~cur_todo_q[t] + 1'b1);
+      victim_one[t] = $onehot(cur_todo_q[t]);
+      if (victim_left[t]) scan_victim = WAY_W'(t);
+    end
+  end
+
+  assign scan_todo = cur_todo_q[scan_victim];
+  assign lowest = victim_lowest[scan_victim];
 
   always_comb begin
     lowest_line = '0;
     for (int l = 0; l < SB_LINES; l++) if (lowest[l]) lowest_line = LINE_W'(l);
   end
 
-  always_comb begin
-    next_victim = '0;
-    for (int t = TAGS - 1; t >= 0; t--) if (victims_left_q[t]) next_victim = WAY_W'(t);
-  end
-
-  assign layout_rd_en = (state_q == SCAN_SEEK) && (victims_left_q != '0);
-  assign stage_b_take = (state_q == SCAN_LINES) && (todo_q != '0) && (!stage_b_valid_q || stage_c_take);
-  assign group_finished = (state_q == SCAN_FINISH) && !stage_b_valid_q && !stage_c_valid_q;
+  assign scan_last = $onehot(victim_left) && victim_one[scan_victim];
+  assign scan_take = cur_valid_q && (!stage_b_valid_q || stage_c_take);
+  assign next_move = next_valid_q && (!cur_valid_q || (scan_take && scan_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= SCAN_IDLE;
-      active_group_q <= '0;
-      victims_left_q <= '0;
-      victim_q <= '0;
-      start_q <= '0;
-      present_q <= '0;
-      todo_q <= '0;
-    end else begin
-      unique case (state_q)
-        SCAN_IDLE: begin
-          if (ready_found) begin
-            active_group_q <= ready_group;
-            victims_left_q <= dirty_victim_q[ready_group];
-            state_q <= SCAN_SEEK;
-          end
-        end
-        SCAN_SEEK: begin
-          if (victims_left_q == '0) begin
-            state_q <= SCAN_FINISH;
-          end else begin
-            victim_q <= next_victim;
-            victims_left_q[next_victim] <= 1'b0;
-            state_q <= SCAN_LOAD;
-          end
-        end
-        SCAN_LOAD: begin
-          start_q <= layout_out[victim_q].start;
-          present_q <= layout_out[victim_q].present;
-          todo_q <= layout_out[victim_q].dirty & record_lines_q[active_group_q][victim_q];
-          state_q <= SCAN_LINES;
-        end
-        SCAN_LINES: begin
-          if (todo_q == '0) state_q <= SCAN_SEEK;
-          else if (stage_b_take) todo_q <= todo_q & ~lowest;
-        end
-        default: begin
-          if (group_finished) state_q <= SCAN_IDLE;
-        end
-      endcase
+      cur_valid_q <= 1'b0;
+      cur_todo_q  <= '0;
+    end else if (next_move) begin
+      cur_valid_q <= 1'b1;
+      cur_todo_q  <= record_lines_q[next_group_q];
+    end else if (scan_take) begin
+      if (scan_last) cur_valid_q <= 1'b0;
+      cur_todo_q[scan_victim] <= scan_todo & ~lowest;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == SCAN_LOAD) victim_tag_cur_q <= victim_tag_q[active_group_q][victim_q];
+    if (next_move) begin
+      cur_group_q <= next_group_q;
+      cur_row_q   <= next_row;
+    end
   end
 
   // Stage B: lines below the one read out
   logic [GROUP_W-1:0] b_group_q;
   logic [WAY_W-1:0] b_victim_q;
-  logic [TAG_W-1:0] b_tag_q;
   logic [LINE_W-1:0] b_line_q;
   logic [SLOT_W-1:0] b_start_q;
   line_vec_t b_below_q;
+  logic b_last_q;
   logic [SLOT_W-1:0] b_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage_b_valid_q <= 1'b0;
-    else if (stage_b_take) stage_b_valid_q <= 1'b1;
+    else if (scan_take) stage_b_valid_q <= 1'b1;
     else if (stage_c_take) stage_b_valid_q <= 1'b0;
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_b_take) begin
-      b_group_q  <= active_group_q;
-      b_victim_q <= victim_q;
-      b_tag_q    <= victim_tag_cur_q;
+    if (scan_take) begin
+      b_group_q  <= cur_group_q;
+      b_victim_q <= scan_victim;
       b_line_q   <= lowest_line;
-      b_start_q  <= start_q;
-      b_below_q  <= present_q & (lowest - 1'b1);
+      b_start_q  <= cur_row_q[scan_victim].start;
+      b_below_q  <= cur_row_q[scan_victim].present & (lowest - 1'b1);
+      b_last_q   <= scan_last;
     end
   end
 
@@ -326,6 +331,9 @@ module plc_wb_engine
 
   // Stage C: near read request
   logic c_free;
+  logic [GROUP_W-1:0] c_group_q;
+  logic c_last_q;
+  logic c_done;
 
   assign c_free = !stage_c_valid_q || near_ready_i;
   assign stage_c_take = stage_b_valid_q && c_free && wbb_pick_ok_q;
@@ -338,6 +346,8 @@ module plc_wb_engine
 
   always_ff @(posedge clk_i) begin
     if (stage_c_take) begin
+      c_group_q <= b_group_q;
+      c_last_q <= b_last_q;
       near_req_o <= '{
           write: 1'b0,
           set: group_set_q[b_group_q],
@@ -349,6 +359,7 @@ module plc_wb_engine
   end
 
   assign near_valid_o = stage_c_valid_q;
+  assign c_done = stage_c_valid_q && near_ready_i && c_last_q;
 
   entry_info_t [WBB_ENTRIES-1:0] entry_info_q;
   entry_info_t b_info;
@@ -358,8 +369,8 @@ module plc_wb_engine
   // behind the failed miss in its set chain, so its read-out has not started yet.
   logic late_started;
 
-  assign late_started = !live_q[late_drop_group_i] || readout_done_q[late_drop_group_i] ||
-      (state_q != SCAN_IDLE && active_group_q == late_drop_group_i);
+  assign late_started = !live_q[late_drop_group_i] || started_q[late_drop_group_i] ||
+      (pick_take && pick_group == late_drop_group_i);
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -403,7 +414,7 @@ module plc_wb_engine
   entry_info_t send_info;
 
   assign entry_open = wbb_busy_q & ~b_done_q;
-  assign sendable = filled_q & ~issued_q & ~blocked_q;
+  assign sendable   = filled_q & ~issued_q & ~blocked_q;
 
   always_comb begin
     send_found = 1'b0;
@@ -452,7 +463,7 @@ module plc_wb_engine
   always_ff @(posedge clk_i) begin
     if (stage_c_take) begin
       ord_entry_q[0] <= wbb_pick_q;
-      ord_tag_q <= b_tag_q;
+      ord_tag_q <= victim_tag_q[b_group_q][b_victim_q];
       ord_set_q <= group_set_q[b_group_q];
       ord_line_q <= b_line_q;
       ord_mask_q <= older_q[b_group_q] & live_q;
@@ -652,43 +663,47 @@ module plc_wb_engine
     end
   end
 
+  // A group with nothing left to read is done at its pick
+  logic [GROUPS-1:0] done_now;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      done_now[g] = (c_done && c_group_q == GROUP_W'(g)) ||
+          (pick_take && pick_empty && pick_group == GROUP_W'(g));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
+      started_q <= '0;
       readout_done_q <= '0;
-      dirty_victim_q <= '0;
       chain_grp_done_o <= '0;
       for (int g = 0; g < GROUPS; g++) pending_q[g] <= '0;
     end else begin
-      chain_grp_done_o <= '0;
+      chain_grp_done_o <= done_now;
       for (int g = 0; g < GROUPS; g++) begin
         pending_q[g] <= pending_q[g] + PENDING_W'(pending_up[g]) - PENDING_W'(pending_down[g]);
         if (group_take && free_group == GROUP_W'(g)) begin
           live_q[g] <= 1'b1;
+          started_q[g] <= 1'b0;
           readout_done_q[g] <= 1'b0;
-          for (int t = 0; t < TAGS; t++) begin
-            dirty_victim_q[g][t] <= kept_dirty[t] != '0;
-          end
         end else if (readout_done_q[g] && pending_q[g] == '0) begin
           live_q[g] <= 1'b0;
         end
-        if (group_finished && active_group_q == GROUP_W'(g)) begin
-          readout_done_q[g]   <= 1'b1;
-          chain_grp_done_o[g] <= 1'b1;
-        end
+        if (pick_take && pick_group == GROUP_W'(g)) started_q[g] <= 1'b1;
+        if (done_now[g]) readout_done_q[g] <= 1'b1;
       end
     end
   end
 
   // Checks
-  logic active_late_line;
+  logic [GROUPS-1:0] older_waiting;
 
   always_comb begin
-    active_late_line = 1'b0;
-    for (int t = 0; t < TAGS; t++) begin
-      if (state_q != SCAN_IDLE && {victim_tag_q[active_group_q][t], group_set_q[active_group_q]} ==
-          late_drop_sb_i && record_lines_q[active_group_q][t][late_drop_line_i])
-        active_late_line = 1'b1;
+    for (int g = 0; g < GROUPS; g++) begin
+      older_waiting[g] = live_q[g] && !started_q[g] && older_q[pick_group][g] &&
+          group_set_q[g] == group_set_q[pick_group];
     end
   end
 
@@ -699,16 +714,19 @@ module plc_wb_engine
   `PLC_ASSERT(a_fill_busy, wbb_wr_en_i |-> wbb_busy_q[wbb_wr_idx_i] && !filled_q[wbb_wr_idx_i])
   `PLC_ASSERT(a_b_issued, far_b_valid_i |-> entry_open[far_b_idx_i] && issued_q[far_b_idx_i])
   `PLC_ASSERT(a_pending_positive, far_b_valid_i |-> pending_q[b_info.group] != '0)
-  `PLC_ASSERT(a_late_unread, late_drop_valid_i |-> !active_late_line)
+  `PLC_ASSERT(a_scan_lines, cur_valid_q |-> victim_left != '0)
+  `PLC_ASSERT(a_pick_order, pick_take |-> older_waiting == '0)
+  `PLC_ASSERT(a_done_once, (done_now & readout_done_q) == '0)
   `PLC_ASSERT(a_late_waiting, late_drop_valid_i |-> !late_started)
   `PLC_ASSERT(a_records_clear, group_take |-> record_lines_q[free_group] == '0)
   `PLC_ASSERT(a_alloc_unpinned, stage_c_take |-> pin_q[wbb_pick_q] == '0)
   `PLC_ASSERT(a_pin_range, fwd_hit && !unpin_vec[fwd_hit_idx] |-> pin_q[fwd_hit_idx] != '1)
-  `PLC_ASSERT(a_copy_pinned, wbb_rd_en_i && wbb_rd_fwd_i |-> wbb_busy_q[wbb_rd_idx_i] &&
-              filled_q[wbb_rd_idx_i] && pin_q[wbb_rd_idx_i] != '0)
+  `PLC_ASSERT(
+      a_copy_pinned,
+      wbb_rd_en_i && wbb_rd_fwd_i |-> wbb_busy_q[wbb_rd_idx_i] && filled_q[wbb_rd_idx_i] && pin_q[wbb_rd_idx_i] != '0)
   `PLC_ASSERT(a_one_successor, ord_hit && !ord_b_now |-> !succ_valid_q[ord_hit_idx])
-  `PLC_ASSERT(a_older_read_out, ord_found && !ord_hit |->
-              !record_lines_q[ord_group][ord_victim][ord_line])
+  `PLC_ASSERT(a_older_read_out,
+              ord_found && !ord_hit |-> !record_lines_q[ord_group][ord_victim][ord_line])
 
 `ifndef SYNTHESIS
   // Never send a far write while another write of its line has no B

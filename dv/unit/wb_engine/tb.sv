@@ -199,6 +199,38 @@ module tb;
   int late_percent = 4;
   int late_drops = 0;
   int late_shared = 0;
+  int near_percent = 70;
+  bit chain_hold = 1'b0;
+
+  // Groups asked for by the directed phases, by set, each with one line or random lines
+  typedef struct {
+    int set;
+    bit one_line;
+  } request_t;
+
+  request_t directed[$];
+
+  // Near reads taken, by cycle
+  int near_cycles[$];
+
+  // Count far B responses that meet a look-up in flight
+  // These are coverage counts read from the engine, and the results themselves are checked
+  // against the model above.
+  int order_b_last = 0;
+  int order_b_early = 0;
+  int forward_b_pin = 0;
+  int forward_b_early = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (u_dut.ord_valid && u_dut.ord_hit && u_dut.ord_b_now) order_b_last++;
+      if (u_dut.ord_valid && u_dut.ord_found && !u_dut.ord_hit) order_b_early++;
+      if (u_dut.fwd_hit && far_b_valid && far_b_idx == u_dut.fwd_hit_idx) forward_b_pin++;
+      if (u_dut.fwd_valid && u_dut.fwd_found && !u_dut.fwd_hit &&
+          !u_dut.record_lines_q[u_dut.fwd_group][u_dut.fwd_victim][u_dut.fwd_line])
+        forward_b_early++;
+    end
+  end
 
   // Late failure in flight to the engine
   int late_record;
@@ -238,15 +270,14 @@ module tb;
   endfunction
 
   // Build a victim group of one or two dirty residents
-  function automatic victim_group_t make_group(output record_t made[$]);
+  function automatic victim_group_t make_group(input int set, input bit one_line,
+                                               output record_t made[$]);
     victim_group_t value;
-    int set;
     int count;
     int first_tag;
     value = '0;
-    set = TEST_SETS[$urandom_range(0, 1)];
     value.set = SET_W'(set);
-    count = $urandom_range(1, 2);
+    count = one_line ? 1 : $urandom_range(1, 2);
     first_tag = $urandom_range(0, 2);
     for (int v = 0; v < count; v++) begin
       record_t record;
@@ -256,7 +287,8 @@ module tb;
       record.tag = TEST_TAGS[(first_tag+v)%3];
       record.start = next_start.exists(set) ? next_start[set] : 0;
       next_start[set] = (record.start + SLOTS_PER_VICTIM) % ROW_SLOTS;
-      record.pending = LINES_USED'($urandom_range(1, (1 << LINES_USED) - 1));
+      record.pending = one_line ? LINES_USED'(1) << $urandom_range(0, LINES_USED - 1) :
+          LINES_USED'($urandom_range(1, (1 << LINES_USED) - 1));
       value.mask[way] = 1'b1;
       value.victim[way].tag = TAG_W'(record.tag);
       value.victim[way].start = SLOT_W'(record.start);
@@ -359,11 +391,11 @@ module tb;
         check(!g_live[g], $sformatf("group slot %0d taken while live", g));
         g_live[g] = 1'b1;
         g_read[g] = 1'b0;
-        g_set[g] = int'(group.set);
-        g_seq[g] = seq_next;
+        g_set[g]  = int'(group.set);
+        g_seq[g]  = seq_next;
         foreach (offered[i]) begin
           record_t record;
-          longint addr;
+          longint  addr;
           record = offered[i];
           record.id = id_next++;
           record.group = g;
@@ -383,7 +415,13 @@ module tb;
         group_valid <= 1'b0;
         if (gen_enable && $urandom_range(0, 99) < group_percent) begin
           offered.delete();
-          group <= make_group(offered);
+          group <= make_group(TEST_SETS[$urandom_range(0, 1)], 1'b0, offered);
+          group_valid <= 1'b1;
+        end else if (!gen_enable && directed.size() > 0) begin
+          request_t request;
+          request = directed.pop_front();
+          offered.delete();
+          group <= make_group(request.set, request.one_line, offered);
           group_valid <= 1'b1;
         end
       end
@@ -398,9 +436,10 @@ module tb;
         check(!near_req.write && near_req.buffer == NBUF_WBB && row_token.exists(k),
               "read-out request");
         read.index = int'(near_req.index);
-        read.data = row_token[k];
-        read.due = cycle + $urandom_range(1, 24);
+        read.data  = row_token[k];
+        read.due   = cycle + $urandom_range(1, 24);
         near_open.push_back(read);
+        near_cycles.push_back(cycle);
         owner = find_record(row_record[k]);
         check(owner >= 0, "read-out of a slot without a live record");
         if (owner >= 0) begin
@@ -413,19 +452,19 @@ module tb;
           if (line_tokens[addr].size() > 1 || line_writes_open[addr] != 0) writes_behind++;
         end
       end
-      near_ready <= $urandom_range(0, 99) < 70;
+      near_ready <= $urandom_range(0, 99) < near_percent;
 
       // Fill WBB entries in any order
-      wbb_wr_en <= 1'b0;
+      wbb_wr_en  <= 1'b0;
       begin
         int due[$];
         due.delete();
         foreach (near_open[i]) if (near_open[i].due <= cycle) due.push_back(i);
         if (due.size() > 0) begin
           int pick;
-          pick = due[$urandom_range(0, due.size() - 1)];
-          wbb_wr_en <= 1'b1;
-          wbb_wr_idx <= WBB_IDX_W'(near_open[pick].index);
+          pick = due[$urandom_range(0, due.size()-1)];
+          wbb_wr_en   <= 1'b1;
+          wbb_wr_idx  <= WBB_IDX_W'(near_open[pick].index);
           wbb_wr_data <= near_open[pick].data;
           near_open.delete(pick);
         end
@@ -448,17 +487,17 @@ module tb;
               "second far write of line %h before the B of the first", addr));
         line_writes_open[addr]++;
         write.index = int'(far_wr.wbb);
-        write.addr = addr;
+        write.addr  = addr;
         write_data_due.push_back(write);
         b.index = int'(far_wr.wbb);
-        b.due = cycle + $urandom_range(1, 60);
+        b.due   = cycle + $urandom_range(1, 60);
         b_open.push_back(b);
         writes_sent++;
       end
       far_wr_ready <= $urandom_range(0, 99) < 60;
 
       // Answer B in any order and clear the record's line
-      far_b_valid <= 1'b0;
+      far_b_valid  <= 1'b0;
       begin
         int due[$];
         due.delete();
@@ -466,11 +505,11 @@ module tb;
         if (due.size() > 0) begin
           int pick;
           int index;
-          pick = due[$urandom_range(0, due.size() - 1)];
+          pick  = due[$urandom_range(0, due.size()-1)];
           index = b_open[pick].index;
           b_open.delete(pick);
           far_b_valid <= 1'b1;
-          far_b_idx <= WBB_IDX_W'(index);
+          far_b_idx   <= WBB_IDX_W'(index);
           begin
             int owner;
             owner = find_record(entry_record[index]);
@@ -498,7 +537,7 @@ module tb;
           copy_t copy;
           check(query.found, "forward with no older record pending");
           copy.index = int'(fwd_wbb);
-          copy.data = query.token;
+          copy.data  = query.token;
           copies_new.push_back(copy);
           hits++;
         end else if (fwd_wait) begin
@@ -533,7 +572,7 @@ module tb;
         tag = TEST_TAGS[$urandom_range(0, 2)];
         query.sb = {TAG_W'(tag), SET_W'(set)};
         query.line = $urandom_range(0, LINES_USED - 1);
-        query.mask = live_history[$urandom_range(0, live_history.size() - 1)] & grp_live;
+        query.mask = live_history[$urandom_range(0, live_history.size()-1)] & grp_live;
         begin
           int pick;
           pick = youngest(set, tag, query.line, query.mask);
@@ -566,11 +605,11 @@ module tb;
           int lines[$];
           logic [SB_ADDR_W-1:0] sb;
           bit skip;
-          record = records[waiting[$urandom_range(0, waiting.size() - 1)]];
+          record = records[waiting[$urandom_range(0, waiting.size()-1)]];
           lines.delete();
           for (int l = 0; l < LINES_USED; l++) if (record.pending[l]) lines.push_back(l);
           late_record = record.id;
-          late_line = lines[$urandom_range(0, lines.size() - 1)];
+          late_line = lines[$urandom_range(0, lines.size()-1)];
           sb = {TAG_W'(record.tag), SET_W'(record.set)};
           skip = 1'b0;
           foreach (queries[q]) begin
@@ -599,7 +638,7 @@ module tb;
         end
       end
 
-      chain_go <= chain_turns();
+      chain_go <= chain_hold ? '0 : chain_turns();
     end
   end
 
@@ -611,8 +650,48 @@ module tb;
     return any;
   endfunction
 
+  // Wait until every group has ended
+  task automatic drain(input string what);
+    int start;
+    start = cycle;
+    while (busy() && cycle - start < DRAIN_LIMIT) @(posedge clk_i);
+    check(cycle - start < DRAIN_LIMIT, $sformatf("%s drained in time", what));
+    repeat (20) @(posedge clk_i);
+    check(grp_live == '0, $sformatf("every group of %s ended", what));
+    foreach (line_tokens[addr]) begin
+      check(line_tokens[addr].size() == 0, $sformatf("line %h has unwritten data", addr));
+    end
+  endtask
+
+  // Hand groups while the chain holds them, then let them read out together
+  task automatic burst(input int first_set, input int set_count, input int count, output int lines,
+                       output int span);
+    int made;
+    lines = 0;
+    foreach (records[i]) lines -= $countones(records[i].pending);
+    chain_hold = 1'b1;
+    made = groups_made;
+    for (int i = 0; i < count; i++) begin
+      request_t request;
+      request.set = first_set + i % set_count;
+      request.one_line = i % 3 == 0;
+      directed.push_back(request);
+    end
+    while (groups_made - made < count) @(posedge clk_i);
+    foreach (records[i]) lines += $countones(records[i].pending);
+    near_cycles.delete();
+    @(posedge clk_i);
+    chain_hold = 1'b0;
+    drain("the burst");
+    span = near_cycles.size() > 0 ? near_cycles[$] - near_cycles[0] + 1 : 0;
+    check(near_cycles.size() == lines, $sformatf(
+          "%0d lines read out of %0d", near_cycles.size(), lines));
+  endtask
+
   initial begin
     int start;
+    int lines;
+    int span;
     process::self().srandom(SEED);
     repeat (5) @(posedge clk_i);
     @(negedge clk_i);
@@ -620,21 +699,15 @@ module tb;
     repeat (2) @(posedge clk_i);
 
     $display("phase 1: random victim groups of three tags in two sets, with far read look-ups");
-    gen_enable = 1'b1;
+    near_percent = 35;
+    gen_enable   = 1'b1;
     repeat (RUN_CYCLES) @(posedge clk_i);
     gen_enable = 1'b0;
-    start = cycle;
-    while (busy() && cycle - start < DRAIN_LIMIT) @(posedge clk_i);
-    check(cycle - start < DRAIN_LIMIT, "traffic drained in time");
-    repeat (20) @(posedge clk_i);
-    check(grp_live == '0, "every group ended");
-    foreach (line_tokens[addr]) begin
-      check(line_tokens[addr].size() == 0, $sformatf("line %h has unwritten data", addr));
-    end
+    drain("phase 1");
     $display("  %0d groups, %0d far writes, %0d read out behind an older write of their line",
              groups_made, writes_sent, writes_behind);
-    $display("  look-ups: %0d forwards, %0d waits, %0d without a record; %0d copies checked",
-             hits, waits, nones, copies_done);
+    $display("  look-ups: %0d forwards, %0d waits, %0d without a record; %0d copies checked", hits,
+             waits, nones, copies_done);
     check(groups_made > 1000 && writes_sent > 2000, "traffic volume");
     check(writes_behind > 200, "lines read out behind an older write of the same line");
     check(hits > 500 && waits > 200 && nones > 500, "every look-up result seen");
@@ -643,6 +716,29 @@ module tb;
              late_drops, late_shared);
     check(late_drops > 100, "late failures dropped");
     check(late_shared > 50, "late failures whose line another record still writes");
+    $display("  B during a look-up: order %0d in its last cycle, %0d before it; forward %0d %s",
+             order_b_last, order_b_early, forward_b_pin,
+             $sformatf("with the pin, %0d before the entry search", forward_b_early));
+    check(order_b_last > 10 && order_b_early > 10, "B responses during order look-ups");
+    check(forward_b_pin > 10 && forward_b_early > 10, "B responses during forward look-ups");
+
+    // Every cycle from the first read to the last takes one line while the near port is ready
+    $display("phase 2: 14 groups in 14 sets read out back to back, a third of them one line");
+    near_percent = 100;
+    burst(100, 14, 14, lines, span);
+    $display("  %0d lines read out in %0d cycles", lines, span);
+    check(span == lines, $sformatf("read-out left %0d cycles empty", span - lines));
+
+    $display("phase 3: 12 groups in one set, each read out after the one before");
+    near_percent = 70;
+    burst(TEST_SETS[0], 1, 12, lines, span);
+    $display("  %0d lines read out in %0d cycles, %0d far writes behind an older one", lines, span,
+             writes_behind);
+
+    $display("phase 4: 14 groups in 3 sets under a slow near port");
+    near_percent = 40;
+    burst(200, 3, 14, lines, span);
+    $display("  %0d lines read out in %0d cycles", lines, span);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "write-back engine test failed");
