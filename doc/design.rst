@@ -100,8 +100,8 @@ Units
    * - Write-back engine
      - ``plc_wb_engine``
      - 16 victim groups. Reads dirty lines out of the row into the write-back buffer
-       when the chain allows, issues their far writes in order per line and looks up
-       far reads for forwarding.
+       at one line per cycle when the chain allows, issues their far writes in order per
+       line and looks up far reads for forwarding.
    * - Near scheduler
      - ``plc_near_sched``
      - Takes near operations from the tag pipeline, the hold queue, the miss engine and
@@ -428,6 +428,10 @@ to the next and from one group to the next without an empty cycle.
      - Takes a free write-back buffer entry, records the group, victim and line of the
        entry and offers the near read to the near scheduler.
 
+Every line leaves the scan stage with its own group, victim, line, start slot, present
+lines below it and last-line flag, and the slot and request stages use only these. A line
+still in flight therefore keeps its group after the scan stage has taken the next one.
+
 The layout row arrives one cycle after the pick. When the scan stage takes the group in
 that cycle, it uses the read data directly, so a stream of one-line groups also keeps
 the rate. Otherwise the row is kept in a register, and the engine never relies on the RAM
@@ -446,7 +450,14 @@ after its pick and never enters the scan stage.
 A group counts as started from its pick. After that its record lines change only through
 the B of its own entries, which cannot come before the lines are read out, so the copy in
 the scan stage stays exact. A late failed-line drop names only a group that has not
-started (Failed far reads), and the engine asserts it.
+started (Failed far reads), and the engine asserts it. A drop that names a group in the
+cycle of its pick is too late. The pick wins, the drop is ignored and the assertion fails,
+so a started group never loses a line that its copy still holds.
+
+Reset clears every group, every write-back buffer entry, the read-out stages and both
+look-up pipelines. Far memory is reset together with the slice (Porgy-LLC Slice
+Interface, section Reset), so no B of a far write issued before the reset can arrive
+afterwards.
 
 Group count
 -----------
@@ -471,6 +482,12 @@ done, so groups of one set read out in age order and that record's entry already
 The new entry is linked behind it and released by its B. An entry without such a record is
 released as soon as the look-up ends, three cycles after the allocation, which is well
 before its near read data arrives.
+
+The link is made in the third cycle, only to an entry that is still open, which means
+allocated and without its B. When the older entry receives its B before that cycle, it
+is no longer open and the new entry is released at once. When the B arrives in the third
+cycle itself, the new entry is released in that cycle and no link is kept. An entry is
+never linked behind a B that has already come.
 
 Forwarding
 ----------
@@ -500,6 +517,23 @@ is used, because an older one can hold data that a later write replaced (review 
 A line of a group that is being read out has a buffer entry from its request stage on.
 Until then, a look-up finds the record without an entry and sends the line back, and the
 group's ``grp_read`` bit wakes it once every line has an entry.
+
+A far B can arrive while a look-up is in flight, and these rules keep the result right:
+
+- The pin of a hit and a B of the same entry can come in the same cycle. The entry is
+  freed only when it has its B and its pin count, including the pin of that cycle, is
+  zero, so the copy still finds the data. The data is that of the write just completed,
+  which is the latest.
+- A B that comes before the third cycle closes the entry, so the look-up finds the record
+  without an entry. If that B was the last of the group, the group has ended by the time
+  the miss engine acts on the result, and the line goes back to be looked up again at
+  once and then goes to far memory. Otherwise the line waits for the group, which has
+  started and finishes its read-out without waiting on the MSHR.
+- A group index is free for at least one cycle between two groups, because a new group
+  takes only an index whose ``grp_live`` bit is already low. The miss engine clears an
+  ended group from the live-group set of every MSHR and wakes every line that waits on
+  it in that cycle, so no MSHR ever waits on, or looks up, a later group that reuses the
+  index.
 
 A look-up takes four cycles from the pick of the far read. The record match is a CAM over
 the record registers in two stages (tag, set and line, then the youngest group), and the
@@ -653,7 +687,8 @@ Buffers and resources
      - With the group
    * - Read-out stages
      - Next group, current group, one line in each of two stages
-     - Layout row and record lines of a group, or one line
+     - Layout row and record lines of a group, or one line with its group, victim, start
+       slot, present lines below it and last-line flag
      - Flops
      - Pick of a started group
      - Near scheduler taking the read

@@ -5,7 +5,8 @@ Design Review
 The plan of the slice was reviewed before design work by reviewers who had only the
 requirements and the plan, and the revised plan was reviewed a second time in the same
 way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows D1
-to D5 come from the review of the two-step super-block miss decision. Rows M1 to M10 are
+to D5 come from the review of the two-step super-block miss decision. Rows W1 to W6 come
+from the review of the pipelined victim read-out. Rows M1 to M10 are
 faults that the Murphi models and the tests found after both reviews, in the
 implementation or, in M7 to M10, in a model. Each row gives the failing case, its severity, the fix
 in the design or the reason for none, and the test or run that covers it with its outcome.
@@ -384,6 +385,80 @@ that changes the architecture is reviewed the same way and adds rows here.
      - Found by the pipeline model with two sets (Ordering Models). Read from the RTL and
        not simulated. No slice test fills the update queue while an attacher waits on a
        placement.
+   * - W1
+     - At a group boundary the scan stage already holds the next group while the last
+       line of the previous group is still in the slot and request stages. If those stages
+       took the group, start slot and present lines from the scan stage, the line would be
+       read from a slot of the next group and recorded under that group.
+     - Wrong data written to far memory, and a group that is never freed
+     - Every line leaves the scan stage with its own group, victim, line, start slot,
+       present lines below it and last-line flag (Write-back engine, Read-out). The RTL
+       already worked this way, and the text now says so.
+     - The ``wb_engine`` unit test reads out 14 groups of 14 sets back to back, a third
+       of them of one line, and checks every near read against the owner of its slot and
+       every far write against its record's data. It passes, with one line in every cycle.
+   * - W2
+     - A far B arrives while a forwarding look-up is in flight. A B in the cycle of the pin
+       could free the entry before the copy reads it. A B before the entry search could end
+       the group, and a later group given the same index could then hold the line, so the
+       MSHR would wait on a group that waits for it.
+     - Wrong data or deadlock
+     - An entry is freed only when it has its B and its pin count, with the pin of that
+       cycle, is zero. The miss engine makes a line wait only on a group that is live and
+       not read out in the result cycle, and an index stays free for at least one cycle
+       between two groups, which wakes every line that waits on it (Write-back engine,
+       Forwarding). The RTL already worked this way, and the text now says so.
+     - The ``wb_engine`` unit test passes and counts 123 pins in the cycle of their
+       entry's B and 237 B responses before the entry search, with every forwarded copy
+       checked against the youngest older record. ``forward_wbb``, ``r4_two_records`` and
+       ``random`` pass with the miss engine's ``a_record_older`` assertion.
+   * - W3
+     - A far B of the older entry arrives during the three cycles of the per-line order
+       look-up. If the new entry were linked behind it, it would wait for a B that has
+       already come.
+     - A dirty line held until reset, or two entries waiting for each other
+     - A link is made only to an entry that is open in the third cycle. A B before that
+       cycle closes the entry, and a B in that cycle releases the new entry at once
+       (Write-back engine, Far writes of one line). The RTL already worked this way, and
+       the text now says so.
+     - The ``wb_engine`` unit test passes and counts 133 B responses in the third cycle
+       and 231 before it, with the far write order and data of every line checked and
+       every group drained.
+   * - W4
+     - An MSHR keeps the groups that were live at its allocation. If an index ended and
+       was given to a later group of the MSHR's set, a look-up would take the later group
+       as older and wait for it, while that group waits for the MSHR in the chain.
+     - Deadlock
+     - The miss engine clears an ended group from the set of every MSHR in the cycle its
+       ``grp_live`` bit falls, and a new group never enters an existing set. An index is
+       free for at least one cycle between two groups, so the bit is always cleared before
+       the index is reused.
+     - Every top-level test runs the ``a_record_older`` assertion of the miss engine.
+       ``r3_own_victim``, ``random`` and ``miss_stream_dirty``, where groups turn over
+       about every 18 cycles, pass.
+   * - W5
+     - A super-block ``X`` with an older group that has not started fails a far read
+       after a later group evicted it again. The drop could go to the older group and
+       leave the undefined line in the later one. A drop could also meet the pick of its
+       group in one cycle, and the scan stage would then copy a group with no lines.
+     - Undefined data written to far memory, or a read-out that never ends
+     - The drop goes only to the first group taken on ``X`` since the allocation of the
+       failing MSHR (Failed far reads, row M6). That group is behind the failing MSHR in
+       its set chain, so it cannot be picked before the drop. If a drop ever met the pick,
+       the pick wins and the drop is ignored, and ``a_late_waiting`` fails.
+     - The ``miss_engine`` unit test checks every late drop and its group against a
+       model. The ``wb_engine`` unit test drops 666 lines from waiting groups while other
+       records still write the line in 383 of them. ``r6_evict_full_write`` and the other
+       ``r6_*`` tests pass with ``a_late_waiting``.
+   * - W6
+     - Reset arrives while far writes are outstanding. A B that arrived after the reset
+       would free a write-back buffer entry that has been allocated again.
+     - Early release of a far write, wrong data
+     - Reset clears every group, every write-back buffer entry, the read-out stages and
+       both look-up pipelines. Far memory is reset together with the slice (Porgy-LLC
+       Slice Interface, section Reset), so no B of an earlier write arrives afterwards.
+     - ``reset_kinds`` and ``err_reset`` pass, with the slice and both memory models reset
+       in mid-traffic.
 
 Known issues
 ============
