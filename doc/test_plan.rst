@@ -606,7 +606,9 @@ run.
        first, 14 groups of 14 sets, a third of them of one line, must read out one line in
        every cycle from the first near read to the last while the near port is always
        ready. The second reads out 12 groups of one set in turn, and the third 14 groups
-       of three sets under a slow near port.
+       of three sets under a slow near port. In every phase the chain release and
+       ``grp_read`` of a group must come exactly one cycle after the near handshake of its
+       last line, never before it.
 
 Murphi cases
 ============

@@ -131,6 +131,9 @@ module tb;
   // Groups, by slot
   bit g_live[GROUPS];
   bit g_read[GROUPS];
+  bit g_done[GROUPS];
+  int lines_to_read[GROUPS];
+  int read_due[GROUPS];
   int g_set[GROUPS];
   longint unsigned g_seq[GROUPS];
 
@@ -306,9 +309,9 @@ module tb;
   function automatic logic [GROUPS-1:0] chain_turns();
     logic [GROUPS-1:0] go;
     for (int g = 0; g < GROUPS; g++) begin
-      go[g] = g_live[g] && !g_read[g];
+      go[g] = g_live[g] && !g_done[g];
       for (int h = 0; h < GROUPS; h++) begin
-        if (g_live[h] && !g_read[h] && g_set[h] == g_set[g] && g_seq[h] < g_seq[g]) go[g] = 1'b0;
+        if (g_live[h] && !g_done[h] && g_set[h] == g_set[g] && g_seq[h] < g_seq[g]) go[g] = 1'b0;
       end
     end
     return go;
@@ -346,12 +349,27 @@ module tb;
       cycle++;
 
       // Track read-out and retirement
+      // The chain release and grp_read_o follow the near handshake of the last line by one
+      // cycle. A group whose lines were all dropped has no handshake to time them from.
       for (int g = 0; g < GROUPS; g++) begin
         if (chain_done[g]) begin
-          check(g_live[g] && !g_read[g] && chain_go[g], $sformatf("group %0d done out of turn", g));
+          check(g_live[g] && !g_done[g] && chain_go[g], $sformatf("group %0d done out of turn", g));
+          check(lines_to_read[g] == 0, $sformatf("group %0d released before its last read", g));
+          check(read_due[g] == 0 || cycle == read_due[g], $sformatf(
+                "group %0d released at %0d, due at %0d", g, cycle, read_due[g]));
+          g_done[g] = 1'b1;
+        end else if (g_live[g] && !g_done[g] && read_due[g] != 0) begin
+          check(cycle < read_due[g], $sformatf("group %0d not released by %0d", g, read_due[g]));
+        end
+        if (grp_read[g] && g_live[g] && !g_read[g]) begin
+          check(lines_to_read[g] == 0, $sformatf("grp_read_o of group %0d before its last read", g
+                ));
           g_read[g] = 1'b1;
         end
-        if (g_live[g] && g_read[g] && !grp_live[g]) begin
+        check(
+            !(g_live[g] && grp_live[g] && read_due[g] != 0 && cycle >= read_due[g] && !grp_read[g]),
+            $sformatf("grp_read_o of group %0d late", g));
+        if (g_live[g] && g_done[g] && !grp_live[g]) begin
           for (int i = records.size() - 1; i >= 0; i--) begin
             if (records[i].group == g) begin
               check(records[i].pending == '0, $sformatf("group %0d ended with lines to write", g));
@@ -360,7 +378,7 @@ module tb;
           end
           g_live[g] = 1'b0;
         end
-        check(grp_read[g] == (g_live[g] && g_read[g]), $sformatf("grp_read_o of group %0d", g));
+        check(!grp_read[g] || (g_live[g] && g_read[g]), $sformatf("grp_read_o of group %0d", g));
         check(grp_live[g] == g_live[g] || (g_live[g] && g_seq[g] == seq_next - 1), $sformatf(
               "grp_live_o of group %0d", g));
       end
@@ -369,10 +387,13 @@ module tb;
       if (late_drop_valid) begin
         int i;
         i = find_record(late_record);
-        check(i >= 0 && !g_read[records[i].group], "late drop of a group that has read out");
+        check(i >= 0 && !g_done[records[i].group], "late drop of a group that has read out");
         if (i >= 0) begin
           longint addr;
           addr = line_addr(records[i].set, records[i].tag, late_line);
+          if (records[i].pending[late_line]) begin
+            lines_to_read[records[i].group]--;
+          end
           records[i].pending[late_line] = 1'b0;
           for (int j = 0; j < line_tokens[addr].size(); j++) begin
             if (line_tokens[addr][j] == records[i].token[late_line]) begin
@@ -391,8 +412,11 @@ module tb;
         check(!g_live[g], $sformatf("group slot %0d taken while live", g));
         g_live[g] = 1'b1;
         g_read[g] = 1'b0;
-        g_set[g]  = int'(group.set);
-        g_seq[g]  = seq_next;
+        g_done[g] = 1'b0;
+        lines_to_read[g] = 0;
+        read_due[g] = 0;
+        g_set[g] = int'(group.set);
+        g_seq[g] = seq_next;
         foreach (offered[i]) begin
           record_t record;
           longint  addr;
@@ -406,6 +430,7 @@ module tb;
             addr = line_addr(record.set, record.tag, l);
             if (record.pending[l]) line_tokens[addr].push_back(record.token[l]);
           end
+          lines_to_read[g] += $countones(record.pending);
           records.push_back(record);
         end
         seq_next++;
@@ -448,6 +473,8 @@ module tb;
           line = int'(near_req.slot) - records[owner].start;
           entry_record[read.index] = records[owner].id;
           entry_line[read.index] = line;
+          lines_to_read[records[owner].group]--;
+          if (lines_to_read[records[owner].group] == 0) read_due[records[owner].group] = cycle + 1;
           addr = line_addr(records[owner].set, records[owner].tag, line);
           if (line_tokens[addr].size() > 1 || line_writes_open[addr] != 0) writes_behind++;
         end
@@ -596,7 +623,7 @@ module tb;
         waiting.delete();
         turns = chain_turns();
         foreach (records[i]) begin
-          if (g_live[records[i].group] && !g_read[records[i].group] &&
+          if (g_live[records[i].group] && !g_done[records[i].group] &&
               !turns[records[i].group] && records[i].pending != '0)
             waiting.push_back(i);
         end
@@ -621,7 +648,7 @@ module tb;
           foreach (records[i]) begin
             if (records[i].set == record.set && records[i].tag == record.tag &&
                 records[i].pending[late_line] &&
-                (turns[records[i].group] || g_read[records[i].group]))
+                (turns[records[i].group] || g_done[records[i].group]))
               skip = 1'b1;
           end
           if (!skip) begin
