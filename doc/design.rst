@@ -473,6 +473,13 @@ The dirty lines leave at 0.9 lines per cycle, so the far port must accept about 
 writes outstanding at a 150-cycle write latency. A far memory that accepts fewer limits
 the stream to that count divided by the write latency, whatever the engine does.
 
+A dirty miss of 16 lines also hands the near scheduler 32 operations, the 16 read-out
+reads and the 16 fills of the new super-block. The near scheduler takes one operation per
+cycle from its four producers, so a dirty stream cannot go faster than one miss every 32
+cycles, about 0.5 far read busy, until it takes a read and a write in one cycle (review
+row W7). The read-out then runs at about half a line per cycle because of this, and
+groups wait for their pick and live longer than the estimate above.
+
 Far writes of one line
 ----------------------
 

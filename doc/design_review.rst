@@ -5,14 +5,14 @@ Design Review
 The plan of the slice was reviewed before design work by reviewers who had only the
 requirements and the plan, and the revised plan was reviewed a second time in the same
 way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows D1
-to D5 come from the review of the two-step super-block miss decision. Rows W1 to W6 come
-from the review of the pipelined victim read-out. Rows M1 to M10 are
+to D5 come from the review of the two-step super-block miss decision. Rows M1 to M10 are
 faults that the Murphi models and the tests found after both reviews, in the
 implementation or, in M7 to M10, in a model. Each row gives the failing case, its severity, the fix
 in the design or the reason for none, and the test or run that covers it with its outcome.
 Tests are named by their testbench names, and the Murphi models run with ``make model``. A
 failing test that is marked listed is a known issue in ``known_failures.txt``. Later work
-that changes the architecture is reviewed the same way and adds rows here.
+that changes the architecture is reviewed the same way and adds rows here. Rows W1 to W6
+come from the review of the pipelined victim read-out, and W7 from its measurement.
 
 .. list-table::
    :header-rows: 1
@@ -109,7 +109,8 @@ that changes the architecture is reviewed the same way and adds rows here.
      - Far read target missed on dirty streams
      - The write-back buffer has 192 entries.
      - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.426
-       busy, listed as a known issue, limited by the tag pipeline (S4).
+       busy, listed as a known issue, limited by the 64 outstanding far writes of the
+       testbench's far memory model and then by the near scheduler (W7).
    * - R8
      - Reads served through the near port after their fill live about 240 cycles. At one
        super-block miss per 17.8 cycles that needs about 207 response buffer entries
@@ -459,13 +460,27 @@ that changes the architecture is reviewed the same way and adds rows here.
        Slice Interface, section Reset), so no B of an earlier write arrives afterwards.
      - ``reset_kinds`` and ``err_reset`` pass, with the slice and both memory models reset
        in mid-traffic.
+   * - W7
+     - A stream of super-block misses over dirty 16-line victims hands the near scheduler
+       32 operations per miss (16 read-out reads and 16 fills). The near scheduler takes
+       one operation per cycle from its four producers, so the stream needs 32 cycles per
+       miss where 17.8 are allowed.
+     - Far read target missed on dirty streams
+     - Not fixed in the write-back engine. The near scheduler must take a read and a write
+       in the same cycle (Write-back engine, Group count).
+     - ``miss_stream_dirty``, listed. With the far memory model accepting 160 far writes
+       (a copy of the testbench, not committed), it reaches 0.505 busy on 2,048 sets and
+       0.510 on 64 sets, 31.7 cycles per miss, with no cycle in which the placement waits
+       for a group.
 
 Known issues
 ============
 
 The following cases stay open in the current design:
 
-* The footprint streams reach 0.801 and 0.426 far read busy against 0.90 (S4). Block
+* The footprint streams reach 0.801 and 0.426 far read busy against 0.90 (S4). The dirty
+  stream is held at 0.426 by the testbench's far memory model, which accepts 64
+  outstanding far writes, and after that at about 0.5 by the near scheduler (W7). Block
   misses, maintenance and repair steps now hold only their set, but structural decisions
   still go one at a time, and a super-block miss waits while the previous placement is
   in flight.

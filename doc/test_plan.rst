@@ -149,7 +149,8 @@ Performance tests
    * - ``miss_stream_dirty``
      - The streams of ``miss_stream``
      - Far read channel busy at least 0.90 on the dirty-victim stream
-     - Fails, listed, at 0.426, because the placement waits for its victim group
+     - Fails, listed, at 0.426, because the far memory model accepts only 64
+       outstanding far writes
    * - ``batching``
      - One stream of fills, hits and write-backs over four sets, run from reset with
        ``NEAR_BATCH`` at its reset value of 8, then after another reset at 1

@@ -173,7 +173,7 @@ and a far latency of 150 cycles.
 | Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 48 on all four builds it runs, no hit over | `make test` (`bm_overlap`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
-| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
+| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 on 2,048 sets, 0.436 on 64 sets (missed) | `make test` (`miss_stream_dirty`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.5 with `NEAR_BATCH` 8, 47.9 with 1 | `make test` (`batching`) |
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
@@ -181,7 +181,7 @@ and a far latency of 150 cycles.
 | Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` in `.ci/run` |
 | Cell count, whole slice | None stated | 1,255,611 cells, on the RTL before the attach tail RAMs and the failed-line drop fix | `make synth` |
-| Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
+| Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46), on the RTL before the victim layouts lost their dirty vectors, which by the wrappers' tiling leaves 158 | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint, on the RTL before the attach tail RAMs and the failed-line drop fix (-341.9 ps before the predictor change) | `make synth` |
 | Worst paths, whole slice | None stated | The tag pipeline's CAM query through the predictor look-up into the history RAM read address, +39.6 ps, 61 logic levels. Next: the placement state into the set chain (+249.8 ps) and into the failure records of the miss engine (+279.0 ps) | `make synth` |
 | Footprint predictor alone | Not negative at 333 MHz | 14,037 cells (20 fakeregfile_128x64), worst slack +1,530.8 ps (`lookup_valid_i` to the history RAM read address) | `syn/synth.sh` with `DESIGN_NAME=plc_predictor` |
@@ -237,9 +237,15 @@ of the paths that end in it.
   miss, and 0.426 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
   listed). The footprint stream takes 20 pipeline cycles per super-block where 17.8 are
   allowed. The miss waits 2 cycles in stage 3 for its predictor lookup, and the first
-  attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims it takes
-  about 39 cycles, because the placement waits about 17 cycles per miss to hand its
-  victim group, and the next miss waits for the one placement entry.
+  attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims the
+  stream is held first by the testbench's far memory model, which accepts at most 64
+  outstanding far writes, or 0.43 lines per cycle at a 150-cycle latency, where the
+  stream writes 0.9. With a copy of the testbench whose far model accepts 160 (not
+  committed), the stream reaches 0.505 busy on 2,048 sets (0.479 with the earlier
+  read-out), and the placement no longer waits for a victim group (281 cycles before).
+  It then takes 31.7 cycles per miss, because the near scheduler takes one operation
+  per cycle from its producers and a dirty miss hands it 32 (16 read-out reads and 16
+  fills).
 - `m5_reuse` forces a stage 4 request whose MSHR retires and is allocated again while
   it waits for the near port (Design Review, row M5) as far as the ports allow. The MSHR
   index and the stage of the read are not visible at the ports. A copy of the slice
