@@ -944,8 +944,9 @@ such an array must never be read and written in the same cycle.
      - ``fakeregfile_32x46``
      - 13
 
-The default build holds 158 macros. The macro tiling is not simulated by the tests,
-which run the behavioral arrays.
+The arrays in the table take 158 macros, and ``make elab`` counts 174 in the whole
+default build. The macro tiling is not simulated by the tests, which run the behavioral
+arrays.
 
 Elaboration checks
 ------------------

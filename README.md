@@ -181,7 +181,7 @@ and a far latency of 150 cycles.
 | Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` in `.ci/run` |
 | Cell count, whole slice | None stated | 1,255,611 cells, on the RTL before the attach tail RAMs and the failed-line drop fix | `make synth` |
-| Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46), on the RTL before the victim layouts lost their dirty vectors, which by the wrappers' tiling leaves 158 | `make synth` |
+| Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46), on the RTL before the attach tail RAMs and the narrower victim layouts. `make elab` counts 174 on the current RTL, 185 before the victim layouts dropped their dirty vectors | `make synth`, `make elab` |
 | Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint, on the RTL before the attach tail RAMs and the failed-line drop fix (-341.9 ps before the predictor change) | `make synth` |
 | Worst paths, whole slice | None stated | The tag pipeline's CAM query through the predictor look-up into the history RAM read address, +39.6 ps, 61 logic levels. Next: the placement state into the set chain (+249.8 ps) and into the failure records of the miss engine (+279.0 ps) | `make synth` |
 | Footprint predictor alone | Not negative at 333 MHz | 14,037 cells (20 fakeregfile_128x64), worst slack +1,530.8 ps (`lookup_valid_i` to the history RAM read address) | `syn/synth.sh` with `DESIGN_NAME=plc_predictor` |
