@@ -238,7 +238,7 @@ module plc_wb_engine
     for (int t = TAGS - 1; t >= 0; t--) begin
       victim_left[t] = cur_todo_q[t] != '0;
       victim_lowest[t] = cur_todo_q[t] & (~cur_todo_q[t] + 1'b1);
-      victim_one[t] = $onehot(cur_todo_q[t]);
+      victim_one[t] = cur_todo_q[t] == victim_lowest[t];
       if (victim_left[t]) scan_victim = WAY_W'(t);
     end
   end
@@ -251,7 +251,7 @@ module plc_wb_engine
     for (int l = 0; l < SB_LINES; l++) if (lowest[l]) lowest_line = LINE_W'(l);
   end
 
-  assign scan_last = $onehot(victim_left) && victim_one[scan_victim];
+  assign scan_last = (victim_left & (victim_left - 1'b1)) == '0 && victim_one[scan_victim];
   assign scan_take = cur_valid_q && (!stage_b_valid_q || stage_c_take);
   assign next_move = next_valid_q && (!cur_valid_q || (scan_take && scan_last));
 
