@@ -60,5 +60,12 @@ export VERILOG_TOP_PARAMS = $(if $(filter plc_resp_sched,$(DESIGN_NAME)),FAIL_PO
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
+# Clock tree synthesis
+# The stock repair after clock tree synthesis is skipped and run from syn/pnr_cts.tcl instead,
+# once the port clock carries the insertion delay. Repairing against an ideal port clock put
+# about 150 ps of hold on every input that reaches a register or macro directly.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PLC_ROOT)/syn/pnr_cts.tcl
+
 # Sign-off figures per corner, read by syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(PLC_ROOT)/syn/pnr_final.tcl

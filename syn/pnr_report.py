@@ -60,6 +60,15 @@ def summary(path):
     return slacks, unrouted, ports
 
 
+# Read the port clock latency set by pnr_cts.tcl
+def port_latency(path):
+    for line in read_lines(path):
+        match = re.match(r"^pnr: clk_io latency (-?[\d.]+) ps", line)
+        if match:
+            return float(match.group(1))
+    raise ReportError(f"{path} gives no clk_io latency")
+
+
 # Find port bits that lack a minimum or maximum port delay
 def unconstrained_ports(path, ports):
     clocks = set()
@@ -121,6 +130,7 @@ def unit_result(work, spec):
     result["area"] = metric(logs / "6_report.json", "finish__design__instance__area__stdcell")
     result["macros"] = metric(logs / "6_report.json", "finish__design__instance__count__macros")
     result["drc"] = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+    result["latency"] = port_latency(logs / "4_1_cts.log")
     slacks, unrouted, ports = summary(reports / "6_plc_summary.rpt")
     result["slacks"] = slacks
     result["unrouted"] = unrouted
@@ -147,7 +157,7 @@ def main():
     work = Path(sys.argv[1])
     columns = [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
     print("pnr: unit, size, cells, macros, area (um2), worst slack (ps) "
-          + ", ".join(columns) + ", DRC, unrouted")
+          + ", ".join(columns) + ", DRC, unrouted, port clock latency (ps)")
     status = 0
     for spec in sys.argv[2:]:
         try:
@@ -160,7 +170,8 @@ def main():
                           for corner in CORNERS for check in CHECKS)
         verdict = "PASS" if not result["failures"] else "FAIL, " + ", ".join(result["failures"])
         print(f"pnr: {result['unit']} ({result['size']}) {result['cells']} {result['macros']} "
-              f"{result['area']:.1f} {slacks} {result['drc']} {result['unrouted']}: {verdict}")
+              f"{result['area']:.1f} {slacks} {result['drc']} {result['unrouted']} "
+              f"{result['latency']:.1f}: {verdict}")
         for port in result["missing"][:10]:
             print(f"pnr:   no port delay on {port}")
         for path in result["paths"]:
