@@ -180,10 +180,10 @@ and a far latency of 150 cycles.
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` in `.ci/run` |
-| Cell count, whole slice | None stated | 1,255,611 cells, on the RTL before the attach tail RAMs and the failed-line drop fix | `make synth` |
-| Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint, on the RTL before the attach tail RAMs and the failed-line drop fix (-341.9 ps before the predictor change) | `make synth` |
-| Worst paths, whole slice | None stated | The tag pipeline's CAM query through the predictor look-up into the history RAM read address, +39.6 ps, 61 logic levels. Next: the placement state into the set chain (+249.8 ps) and into the failure records of the miss engine (+279.0 ps) | `make synth` |
+| Cell count, whole slice | None stated | 1,209,225 cells | `make synth` |
+| Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint (-341.9 ps before the predictor change) | `make synth` |
+| Worst paths, whole slice | None stated | The tag pipeline's CAM query through the predictor look-up into the history RAM read address, +39.6 ps, 61 logic levels. Next: the MSHR busy flags of the miss engine into the set chain's wait state (+202.8 ps, 56 levels) and the write-back engine's issue state into its far write register (+267.1 ps, 94 levels) | `make synth` |
 | Footprint predictor alone | Not negative at 333 MHz | 14,037 cells (20 fakeregfile_128x64), worst slack +1,530.8 ps (`lookup_valid_i` to the history RAM read address) | `syn/synth.sh` with `DESIGN_NAME=plc_predictor` |
 | Response scheduler alone | Not negative at 333 MHz | 100,881 cells (16 fakeregfile_128x64), worst slack +567.2 ps (the read order pick from `head_q` through the issue into `busy_q`) | `syn/synth.sh` with `DESIGN_NAME=plc_resp_sched` |
 | Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
@@ -204,18 +204,18 @@ of the paths that end in it.
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack (ps) |
 | --- | --- | --- | --- | --- |
-| Tag pipeline | 423,831 | 43,159 | 48 | +359.2 |
-| Miss engine | 235,767 | 27,109 | 12 | +279.0 |
-| Write-back engine | 177,116 | 18,347 | 40 | +285.5 |
-| Attach unit | 109,460 | 17,428 | 0 | +450.8 |
-| Response scheduler | 101,254 | 14,308 | 16 | +354.7 |
-| Near scheduler | 76,892 | 6,058 | 0 | +1,074.9 |
-| Victim selector | 59,725 | 1,761 | 0 | +1,130.4 |
-| Hold queue | 23,367 | 3,646 | 0 | +731.0 |
-| Far scheduler | 16,163 | 2,401 | 20 | +478.5 |
+| Tag pipeline | 424,400 | 43,159 | 48 | +359.2 |
+| Miss engine | 234,621 | 28,217 | 12 | +292.8 |
+| Write-back engine | 178,120 | 18,347 | 40 | +267.1 |
+| Response scheduler | 101,197 | 14,308 | 16 | +392.1 |
+| Near scheduler | 76,910 | 6,058 | 0 | +1,060.6 |
+| Victim selector | 61,913 | 1,762 | 0 | +1,122.4 |
+| Attach unit | 60,531 | 9,262 | 16 | +472.4 |
+| Hold queue | 23,367 | 3,646 | 0 | +683.9 |
+| Far scheduler | 16,130 | 2,401 | 20 | +480.7 |
 | Footprint predictor | 13,825 | 1,215 | 20 | +39.6 |
 | CSR | 8,453 | 1,330 | 0 | +1,794.2 |
-| Set chain | 5,714 | 608 | 0 | +249.8 |
+| Set chain | 5,714 | 608 | 0 | +202.8 |
 | Front end | 4,001 | 544 | 13 | +676.6 |
 | Reset synchronizer and top | 43 | 2 | 0 | +1,497.3 |
 
@@ -272,14 +272,10 @@ of the paths that end in it.
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
   admitted about 2,050 requests.
-- The last `make synth` (+39.6 ps, no failing endpoint) ran on the RTL before two later
-  changes: the attach unit's list tails moved into `plc_ram_1r1w` copies, and the
-  failure records of `plc_mshr_fail` gained the first-eviction snapshot (about 1,100
-  flip-flops and a compare of each MSHR's super-block against the victims of a group
-  that is being taken). The whole slice has not been synthesized since, so the clock is
-  not confirmed on the final RTL. The worst path, from the tag pipeline's CAM query
-  through the predictor look-up to the read address of the 20 history macros, has only
-  39.6 ps of margin. The attach unit alone, with the tail RAMs, has +1,089.8 ps.
+- The worst path of `make synth`, from the tag pipeline's CAM query through the
+  predictor look-up to the read address of the 20 history macros (61 logic levels), has
+  only 39.6 ps of margin at the slow corner, timed without wires. It crosses two
+  units, so `make pnr` does not time it with placed wires either.
 - Two properties are still proved only on the layouts of the whole-selector tasks (every
   tag valid, every resident 32 slots long): non-overlap of a placement by expansion under
   LRU_EXPAND and the MAX_MIN protection bound. For other layouts they rest on a written
