@@ -96,6 +96,34 @@ the port list of the unit. ``syn/pnr_report.py`` then prints one line per unit a
 when a report or a section of one is missing, when a criterion is missed, or when a port
 bit has no minimum or maximum delay in the final constraints.
 
+Port timing
+-----------
+
+The port delays of the SDC are taken against ``clk_io``, a virtual clock with the period
+of ``clk``. In the slice, the register on the other side of a unit port is clocked from
+the same tree as the unit, so its edge arrives about one insertion delay after the clock
+source. With ideal clocks (``make synth``, floorplan and placement) the latency of
+``clk_io`` is 0, and the ports are timed exactly as against ``clk``. After clock tree
+synthesis, ``syn/pnr_cts.tcl`` sets the latency of ``clk_io`` to the mean clock arrival at
+the register and macro clock pins of the unit and then runs the flow's timing repair. The
+config skips the repair inside the CTS step, because it would otherwise run before the
+latency is set. Each clock pin counts with the mean of its WC and BC arrival, since one
+latency serves both corners. The CTS log gives the value, and ``syn/pnr_report.py`` prints
+it with the unit's results.
+
+Against the ideal edge, every input that reaches a register or a macro through one buffer
+failed hold by about the insertion delay. In the front end this was the 576 write-data
+and strobe inputs, which drive the ``wdata_in`` pins of the ``fakeregfile_32x46`` macros
+of ``u_wdb`` directly. The macro Liberty asks for 50 ps of hold on these pins, and the
+clock reached them 131 ps (BC) to 188 ps (WC) after the source, so the repair ran out of
+buffers (RSZ-0060) after 1,464 of them with -95.1 ps left. The same offset left the
+asynchronous reset pins up to 109 ps short of their removal time. With the port clock at the
+unit's latency (144.6 ps), the repair after clock tree synthesis needed 12 hold buffers.
+
+Hold is repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``). Without it, a flop-to-port
+path of the front end passed after global routing and ended at -3.0 ps at BC with the
+routed parasitics.
+
 Because every unit is timed against the port delays of the SDC (20% of the cycle on each
 side), a path that crosses units is checked only by ``make synth``. The failing path from
 the tag pipeline into the predictor is not seen here.
