@@ -15,9 +15,7 @@ logs=$build/logs
 coverage=$build/coverage
 known_file=dv/tests/cases/known_failures.txt
 
-# Instrument the top-level builds for coverage, unless COVERAGE=0
-# The unit testbenches are built without it, because the far scheduler bench fails when
-# its build is instrumented (listed in the README known issues).
+# Instrument every build for coverage, unless COVERAGE=0
 # Split the generated functions at 1000 statements, because GCC takes far longer on the
 # 20,000-line evaluation functions than on the same code in pieces (a top-level compile
 # drops by about half, a run slows by about 13%). Run-once code (constructors, coverage
@@ -137,8 +135,9 @@ queue_unit() {
   for dir in $units; do
     name=unit_$(basename "$dir")
     [ -f "$dir/files.f" ] || { fail "$name (no files.f)"; continue; }
-    add_build "$name" tb "-f $dir/files.f" "${plain_flags[*]}"
-    add_run "$name" "$name" "$name" "$logs/$name.log" "$build/$name/Vtb" "" ""
+    add_build "$name" tb "-f $dir/files.f" "${vflags[*]}"
+    add_run "$name" "$name" "$name" "$logs/$name.log" "$build/$name/Vtb" "" \
+      "$coverage/data/$name.dat"
   done
 }
 
