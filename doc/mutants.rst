@@ -23,12 +23,19 @@ Run every row, or one row by its id::
    make mutants
    bash dv/mutants/run.sh m07
 
-For each row the script copies ``rtl/`` to ``build/mutants/<id>/``, finds the old text at
-the given line (or, when edits above it have moved it, at the nearest line with that text,
-unless two are equally near), and writes the new text into the copy. Indentation is
-ignored in the match, because a reformatted port list realigns the lines around it. It
-then builds the test with Verilator inside the copy, on relative paths, and runs it. The
-build is rejected if it read any file from ``rtl/`` or did not read the mutated file.
+For each row the script copies ``rtl/`` to ``build/mutants/<id>/``, checks that the given
+line of the file holds the old text exactly, indentation included, and writes the new
+text into the copy. It then builds the test with Verilator inside the copy, on relative
+paths, and runs it. The build is rejected if it read any file from ``rtl/`` or did not
+read the mutated file.
+
+A row whose line no longer holds its old text is not built and counts as failed, so an
+RTL change that moves lines also fails ``make mutants`` until the table is re-pointed.
+The line is never looked for elsewhere in the file, because the same text can stand for
+another statement a few lines away (the CSR file holds ``reg_marker = 1'b1;`` four
+times). To re-point a row, you set its line number to where the same statement now
+stands, and its old and new text to the new indentation when the statement was
+re-indented.
 
 Each testbench that a selected row needs is built once without a fault, and every test
 of the selected rows is run on that build. The cycle count of the run sets the watchdog
@@ -65,8 +72,8 @@ an error when any row counts as failed.
      - failed, unless the row is waived
    * - build error
      - failed, and the row leaves the table
-   * - line gone
-     - failed, and the row leaves the table
+   * - line not in place
+     - failed, until the row is re-pointed or, when the statement is gone, leaves the table
    * - time-out
      - failed, because it is not a kill
    * - not run: its test fails without the fault
@@ -91,7 +98,7 @@ Drawing the table
 
 ``dv/mutants/draw.sh`` wrote the table once, and it refuses to run while the table exists.
 The table is committed before any row is run. A row leaves it only when it does not build
-or its line is gone. A later draw is written to a separate file under a new seed
+or its statement is gone from the RTL. A later draw is written to a separate file under a new seed
 (``TABLE=<file> SEED=<seed> bash dv/mutants/draw.sh``), and its rows are appended to the
 table with new ids.
 
@@ -248,6 +255,14 @@ the table and no new draw was needed. Two of the changed files hold rows:
 The miss engine testbench also changed, and m12 and m13 (``plc_mshr_near``, whose RTL did
 not change) were started against it, but their baseline build had not finished either.
 The other rows were not run again after these changes.
+
+Those checks accepted a line that had moved, at the nearest line with the same text. Under
+the exact rule, 24 of the 33 rows stood at other numbers on the current RTL. Each was
+traced through the history of its file to the line it was drawn on, which is the line
+the earlier rule had picked, and its number was set there. m23 (``plc_tag_decide``) was
+also re-indented, because its statement moved out of an ``else`` branch. Then
+``bash dv/mutants/run.sh --check`` printed ``33 passed, 0 failed``, and m04, the row
+whose text occurs four times in its file, was run alone and killed by a failing check.
 
 Three rows left the table when fixes removed their lines. m11 had first survived the
 miss engine test, which then gained a check on delayed hold inserts and killed it, before

@@ -9,22 +9,14 @@ waivers=${WAIVERS:-dv/mutants/waivers.tsv}
 jobs=${JOBS:-2}
 wall=${MUTANT_TIMEOUT:-600}
 
-# Find the row's line: at its number, or the nearest line with that text. Indentation is
-# ignored, because reformatting a port list realigns the lines around it.
+# Find the row's line, which must hold the old text exactly at its number. A row whose line
+# has moved fails until the table is re-pointed, because a nearby line with the same text
+# can be a different statement.
 locate() {
-  local file=$1 number=$2 text=$3 hits
-  # Take the occurrence nearest the drawn number, unless two are equally near
-  hits=$(TEXT=$text NUMBER=$number awk '
-    function trim(s) { gsub(/^[ \t]+|[ \t]+$/, "", s); return s }
-    trim($0) == trim(ENVIRON["TEXT"]) {
-      d = NR - ENVIRON["NUMBER"]; if (d < 0) d = -d; print d, NR }' "$file" 2> /dev/null |
-    sort -n | head -n 2)
-  [ -n "$hits" ] || return 1
-  if [ "$(wc -l <<< "$hits")" -eq 2 ] &&
-    [ "$(cut -d ' ' -f 1 <<< "$hits" | uniq | wc -l)" -eq 1 ]; then
-    return 1
-  fi
-  head -n 1 <<< "$hits" | cut -d ' ' -f 2
+  local file=$1 number=$2 text=$3
+  [[ "$number" =~ ^[0-9]+$ ]] && [ -f "$file" ] || return 1
+  [ "$(sed -n "${number}p" "$file")" = "$text" ] || return 1
+  echo "$number"
 }
 
 # Check that every row's line is in place, without building anything
@@ -34,7 +26,7 @@ if [ "${1:-}" = "--check" ]; then
     if locate "$file" "$line" "$old" > /dev/null; then
       placed=$((placed + 1))
     else
-      echo "$id  $file:$line  line gone"
+      echo "$id  $file:$line  line not in place"
       gone=$((gone + 1))
     fi
   done < <(tail -n +2 "$TABLE")
@@ -231,23 +223,28 @@ fi
 if [ ! -e dv/mutants/top_ready ]; then
   echo "mutants: top-level tests are not passing yet, so rows that need them are not run"
 fi
-runnable=$(awk -F '\t' -v ready="$([ -e dv/mutants/top_ready ] && echo 1)" \
-  'ready == "1" || $9 !~ /^dv\/tb /' <<< "$rows")
 not_run=0
-cut -f 9 <<< "$runnable" | sort -u | grep -v '^$' > "$work/tests"
+moved=0
 
-# List the rows that wait for the top-level tests
+# Queue the rows whose line is in place, and list the others
 : > "$work/queue"
+: > "$work/tests"
 while IFS=$'\t' read -r id unit file line class operator old new test; do
   if [[ "$test" == "dv/tb "* && ! -e dv/mutants/top_ready ]]; then
     printf '%s  %-16s %-8s %-15s %s\n' "$id" "$unit" "$class" "$operator" \
       "not run: top-level tests not passing yet"
     not_run=$((not_run + 1))
+  elif ! locate "$file" "$line" "$old" > /dev/null; then
+    printf '%s  %-16s %-8s %-15s %s\n' "$id" "$unit" "$class" "$operator" \
+      "line not in place: $file:$line no longer holds the row's text"
+    moved=$((moved + 1))
   else
     rm -rf "${work:?}/$id"
     echo "$id $(slug "$(config_of "$test")")" >> "$work/queue"
+    echo "$test" >> "$work/tests"
   fi
 done <<< "$rows"
+sort -u -o "$work/tests" "$work/tests"
 
 # Schedule the baselines and the mutants in one make run, top-level testbench first
 # because its baseline build is the longest. Each mutant waits only for the baseline of its
@@ -285,6 +282,7 @@ for id in $(cut -d ' ' -f 1 "$work/queue"); do
     failed=$((failed + 1))
   fi
 done
+failed=$((failed + moved))
 echo "mutants: $killed killed, $failed not killed, $waived waived, $not_run not run"
 echo "$killed passed, $failed failed"
 [ "$failed" -eq 0 ]
