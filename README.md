@@ -79,8 +79,8 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | --- | --- |
 | `make lint` | Checks the generated register files, then Verilator `-Wall` and slang on the default, `tags16`, `sb32` and `small` builds |
 | `make elab` | Yosys reads the simulation and synthesis views of the whole design and checks for latches, loops and bad drivers |
-| `make test` | Reference model self-test, unit testbenches and the top-level regression, the top level built for coverage |
-| `make coverage` | Line, branch and cover point coverage of `rtl/` over the top-level regression |
+| `make test` | Reference model self-test, unit testbenches and the top-level regression, every Verilator build instrumented for coverage |
+| `make coverage` | Line, branch and cover point coverage of `rtl/` over the unit testbenches and the top-level regression |
 | `make regs` | Regenerates the register header, the constant package and the register table from `sw/plc_regs.csv` |
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
@@ -101,8 +101,8 @@ soon as its build is done. The C++ compiles go through ccache, with the cache in
 
 ### Coverage
 
-Every top-level Verilator build of `make test` is instrumented for line, branch and user coverage
-(`COVERAGE=0` turns this off), and each run writes its own data file under
+Every Verilator build of `make test`, unit and top level, is instrumented for line, branch and
+user coverage (`COVERAGE=0` turns this off), and each run writes its own data file under
 `build/coverage/data/`. `make coverage` merges the files with `verilator_coverage` and
 prints the figures of each `rtl/` folder and of the whole RTL, then the count of every
 cover point named `cp_*`. Only passing runs are counted, because a run that ends in
@@ -146,7 +146,7 @@ builds are set up to compile as little as possible:
   pieces. A top-level compile drops by about half, and a run slows by about 13%.
 - The evaluation code is compiled at `-O1` and the run-once code (constructors, coverage
   point setup) at `-O0`.
-- `make coverage` reads the data of `make test`, so each instrumented top-level build is
+- `make coverage` reads the data of `make test`, so each instrumented build is
   built once.
 - `make mutants` builds each testbench once without a fault, and runs every baseline test
   on that build. The mutant builds keep every generated file apart
@@ -241,12 +241,6 @@ of the paths that end in it.
   all of it. ccache serves only repeated builds, because a mutated module changes almost
   every generated file of the top-level build. The run was not measured pinned to two
   cores.
-- The far scheduler unit testbench fails when its build is instrumented for coverage
-  (19 of 444,759 checks, "FRB entry read back wrong data") and passes without it, so the
-  unit testbenches are built without coverage and do not count towards `make coverage`.
-  The testbench's monitor mixes blocking updates of shared state across `always` blocks
-  at the clock edge, and the instrumented build most likely orders them differently. This
-  was not investigated further, so a fault in `plc_far_sched` is not ruled out.
 - The far read channel reaches only 0.801 when every footprint line is read after its
   miss, and 0.426 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
   listed). The footprint stream takes 20 pipeline cycles per super-block where 17.8 are
