@@ -104,10 +104,10 @@ Units
        far reads for forwarding.
    * - Near scheduler
      - ``plc_near_sched``
-     - Takes near operations from the tag pipeline, the hold queue, the miss engine and
-       the write-back engine in round-robin order, keeps up to 8 of them waiting and
-       issues out of order across slots while keeping per-slot order on the near port.
-       Batches each channel per row.
+     - Takes up to two near operations per cycle from the tag pipeline, the hold queue,
+       the miss engine and the write-back engine in round-robin order, keeps up to 8 of
+       them waiting and issues one read and one write per cycle, out of order across
+       slots while keeping per-slot order on the near port. Batches each channel per row.
    * - Far scheduler
      - ``plc_far_sched``
      - Far reads into the far read buffer, forwarded lines copied from the write-back
@@ -303,7 +303,23 @@ residents in start order, their victim group fields and their line counts from o
 block (``plc_victim_list``).
 
 Near port batching
-===========
+==================
+
+The near scheduler accepts up to two operations per cycle from two different producers,
+of any kind. Both grants follow one round-robin pointer over the four producers (hit,
+held, move and write-back read). The first grant is the first valid producer at or after
+the pointer, the second grant is the next valid producer after it, and the pointer then
+moves past the last grant. A waiting producer is therefore granted within three cycles
+that accept another producer. The first grant needs one free queue entry and the second
+needs two, so the second input never waits for the issue decision of the first.
+
+When both operations of one cycle touch one slot, the first grant is the older one. The
+second entry records the first as older and depends on it, exactly as if they had arrived
+in consecutive cycles, and a read that is second behind a write of its slot counts as a
+wait in ``RAW_WAITS``. Only the first grant can bypass an empty queue. If it does, the
+second operation is queued and meets the first in the outstanding tables on the next
+cycle. Both inputs are compared with the outstanding read and write tables in the cycle
+of their acceptance.
 
 A near row is one set, so the read and the write channel of the near scheduler each keep
 the set of their last issue as the open row, together with the length of the current run

@@ -32,14 +32,14 @@ module plc_csr
 
     output logic [REG_NEAR_BATCH_LIMIT_W-1:0] near_batch_limit_o,
 
-    input pipe_events_t events_i,
-    input logic         writeback_i,
-    input logic         far_forward_i,
-    input logic         raw_wait_i,
-    input err_event_t   near_rd_err_i,
-    input err_event_t   near_wr_err_i,
-    input err_event_t   far_rd_err_i,
-    input err_event_t   far_wr_err_i,
+    input pipe_events_t       events_i,
+    input logic               writeback_i,
+    input logic               far_forward_i,
+    input logic         [1:0] raw_wait_i,
+    input err_event_t         near_rd_err_i,
+    input err_event_t         near_wr_err_i,
+    input err_event_t         far_rd_err_i,
+    input err_event_t         far_wr_err_i,
 
     input logic [1:0] near_row_switch_i,
     input logic       repair_i,
@@ -533,7 +533,7 @@ module plc_csr
     counter_step[CNT_LINES_UNUSED] = 32'(events_i.lines_unused);
     counter_step[CNT_WRITEBACKS] = 32'(writeback_i);
     counter_step[CNT_FAR_FORWARDS] = 32'(far_forward_i);
-    counter_step[CNT_RAW_WAITS] = 32'(raw_wait_i);
+    counter_step[CNT_RAW_WAITS] = 32'(raw_wait_i[0]) + 32'(raw_wait_i[1]);
     counter_step[CNT_ERR_NEAR_RD] = error_count(ERR_NEAR_RD);
     counter_step[CNT_ERR_NEAR_WR] = error_count(ERR_NEAR_WR);
     counter_step[CNT_ERR_FAR_RD] = error_count(ERR_FAR_RD);

@@ -93,7 +93,7 @@ module plc_near_sched
     input  logic [7:0] batch_limit_i,
     output logic [1:0] row_switch_o,
 
-    output logic       raw_wait_o,
+    output logic [1:0] raw_wait_o,
     output err_event_t rd_err_o,
     output err_event_t wr_err_o
 );
@@ -130,25 +130,33 @@ module plc_near_sched
   assign m_near_rready_o = resp_ready_q;
   assign m_near_bready_o = resp_ready_q;
 
-  // Round-robin producer choice
+  // Round-robin producer choice, two grants per cycle
+  // The first grant is the older operation when both inputs touch one slot.
   logic [PRODUCERS-1:0] in_valid;
   near_req_t [PRODUCERS-1:0] in_req;
   logic [PRODUCER_W-1:0] rr_q;
-  logic [PRODUCER_W-1:0] grant_idx;
-  logic in_any;
-  logic accept;
-  near_req_t in_sel;
+  logic [PRODUCER_W-1:0] grant_idx, second_idx;
+  logic in_any, in_two;
+  logic accept, accept_second;
+  logic [PRODUCERS-1:0] in_ready;
+  near_req_t in_sel, in_second;
 
   assign in_valid = {wbr_valid_i, mov_valid_i, held_valid_i, hit_valid_i};
   assign in_req   = {wbr_req_i, mov_req_i, held_req_i, hit_req_i};
 
   always_comb begin
     in_any = 1'b0;
+    in_two = 1'b0;
     grant_idx = rr_q;
-    for (int k = PRODUCERS - 1; k >= 0; k--) begin
+    second_idx = rr_q;
+    for (int k = 0; k < PRODUCERS; k++) begin
       logic [PRODUCER_W-1:0] candidate;
       candidate = rr_q + PRODUCER_W'(k);
-      if (in_valid[candidate]) begin
+      if (in_valid[candidate] && in_any && !in_two) begin
+        in_two = 1'b1;
+        second_idx = candidate;
+      end
+      if (in_valid[candidate] && !in_any) begin
         in_any = 1'b1;
         grant_idx = candidate;
       end
@@ -156,47 +164,74 @@ module plc_near_sched
   end
 
   assign in_sel = in_req[grant_idx];
+  assign in_second = in_req[second_idx];
 
-  assign hit_ready_o = accept && (grant_idx == 2'd0);
-  assign held_ready_o = accept && (grant_idx == 2'd1);
-  assign mov_ready_o = accept && (grant_idx == 2'd2);
-  assign wbr_ready_o = accept && (grant_idx == 2'd3);
+  always_comb begin
+    in_ready = '0;
+    if (accept) in_ready[grant_idx] = 1'b1;
+    if (accept_second) in_ready[second_idx] = 1'b1;
+  end
+
+  assign hit_ready_o  = in_ready[0];
+  assign held_ready_o = in_ready[1];
+  assign mov_ready_o  = in_ready[2];
+  assign wbr_ready_o  = in_ready[3];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rr_q <= '0;
+    else if (accept_second) rr_q <= second_idx + 1'b1;
     else if (accept) rr_q <= grant_idx + 1'b1;
   end
 
   // Hold waiting operations, bypassed when empty
-  // An entry may pass older entries, but never one that touches its own slot.
+  // An entry may pass older entries, but never one that touches its own slot. Only the
+  // first input can bypass, and the second input always takes the second free entry so
+  // that its write enables do not wait for the issue decision.
   logic [QUEUE_DEPTH-1:0] q_valid_q;
   logic [QUEUE_DEPTH-1:0] q_write_q;
   track_t [QUEUE_DEPTH-1:0] q_track_q;
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older_q;
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_dep_q;
   logic q_empty;
-  logic [QUEUE_IDX_W-1:0] free_idx;
-  logic [QUEUE_DEPTH-1:0] same_slot;
+  logic [QUEUE_IDX_W-1:0] free_idx, second_free_idx;
+  logic free_one, free_two;
+  logic [QUEUE_DEPTH-1:0] same_slot, second_same_slot;
+  logic pair_same_slot;
   logic [QUEUE_DEPTH-1:0] leave;
-  logic push;
+  logic push, push_second;
   logic issue_rd, issue_wr;
   logic bypass_rd, bypass_wr;
-  track_t in_track;
+  track_t in_track, second_track;
   track_t cand_rd, cand_wr;
 
   assign q_empty = q_valid_q == '0;
-  assign accept  = in_any && !(&q_valid_q);
+  assign accept = in_any && free_one;
+  assign accept_second = in_two && free_two;
 
   always_comb begin
     free_idx = '0;
-    for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
-      if (!q_valid_q[e]) free_idx = QUEUE_IDX_W'(e);
+    second_free_idx = '0;
+    free_one = 1'b0;
+    free_two = 1'b0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (!q_valid_q[e] && free_one && !free_two) begin
+        free_two = 1'b1;
+        second_free_idx = QUEUE_IDX_W'(e);
+      end
+      if (!q_valid_q[e] && !free_one) begin
+        free_one = 1'b1;
+        free_idx = QUEUE_IDX_W'(e);
+      end
     end
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       same_slot[e] = q_valid_q[e] && q_track_q[e].set == in_sel.set &&
           q_track_q[e].slot == in_sel.slot;
+      second_same_slot[e] = q_valid_q[e] && q_track_q[e].set == in_second.set &&
+          q_track_q[e].slot == in_second.slot;
     end
   end
+
+  assign pair_same_slot = in_sel.set == in_second.set && in_sel.slot == in_second.slot;
 
   // Outstanding read and write tables
   logic [NEAR_RD_MAX-1:0] rd_busy_q;
@@ -208,14 +243,16 @@ module plc_near_sched
   logic [WR_ID_W-1:0] wr_pick_q;
   logic wr_pick_ok_q;
 
-  // Compare every waiting operation with everything in flight
+  // Compare both inputs and every waiting operation with everything in flight
   logic in_rd_conflict, in_wr_conflict;
+  logic second_wr_conflict;
   logic [QUEUE_DEPTH-1:0] rd_conflict, wr_conflict;
   logic [QUEUE_DEPTH-1:0] rd_ready, wr_ready;
 
   always_comb begin
     in_rd_conflict = 1'b0;
     in_wr_conflict = 1'b0;
+    second_wr_conflict = 1'b0;
     rd_conflict = '0;
     wr_conflict = '0;
     for (int i = 0; i < NEAR_RD_MAX; i++) begin
@@ -232,6 +269,10 @@ module plc_near_sched
     for (int i = 0; i < NEAR_WR_MAX; i++) begin
       if (wr_busy_q[i] && wr_track_q[i].set == in_sel.set && wr_track_q[i].slot == in_sel.slot) begin
         in_wr_conflict = 1'b1;
+      end
+      if (wr_busy_q[i] && wr_track_q[i].set == in_second.set &&
+          wr_track_q[i].slot == in_second.slot) begin
+        second_wr_conflict = 1'b1;
       end
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         if (wr_busy_q[i] && wr_track_q[i].set == q_track_q[e].set &&
@@ -318,9 +359,11 @@ module plc_near_sched
   assign issue_rd = (bypass_rd || (|rd_ready)) && rd_pick_ok_q && ar_free;
   assign issue_wr = (bypass_wr || (|wr_ready)) && wr_pick_ok_q && aw_free && wdata_space;
   assign in_track = '{in_sel.set, in_sel.slot, in_sel.buffer, in_sel.index};
+  assign second_track = '{in_second.set, in_second.slot, in_second.buffer, in_second.index};
   assign cand_rd = q_empty ? in_track : q_track_q[rd_entry];
   assign cand_wr = q_empty ? in_track : q_track_q[wr_entry];
   assign push = accept && !(bypass_rd && issue_rd) && !(bypass_wr && issue_wr);
+  assign push_second = accept_second;
 
   always_comb begin
     leave = '0;
@@ -365,6 +408,14 @@ module plc_near_sched
 
   assign row_switch_o = row_switch_q;
 
+  // Order the second input behind the first when both are queued
+  logic [QUEUE_DEPTH-1:0] first_entry;
+  logic [QUEUE_DEPTH-1:0] second_older, second_dep;
+
+  assign first_entry  = push ? QUEUE_DEPTH'(1) << free_idx : '0;
+  assign second_older = q_valid_q | first_entry;
+  assign second_dep   = (second_same_slot & ~leave) | (pair_same_slot ? first_entry : '0);
+
   // Update entries, ages and slot order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -382,8 +433,21 @@ module plc_near_sched
           q_older_q[e][free_idx] <= 1'b0;
           q_dep_q[e][free_idx]   <= 1'b0;
         end
+      end
+      if (push_second) begin
+        q_valid_q[second_free_idx] <= 1'b1;
+        for (int e = 0; e < QUEUE_DEPTH; e++) begin
+          q_older_q[e][second_free_idx] <= 1'b0;
+          q_dep_q[e][second_free_idx]   <= 1'b0;
+        end
+      end
+      if (push) begin
         q_older_q[free_idx] <= q_valid_q;
         q_dep_q[free_idx]   <= same_slot & ~leave;
+      end
+      if (push_second) begin
+        q_older_q[second_free_idx] <= second_older;
+        q_dep_q[second_free_idx]   <= second_dep;
       end
     end
   end
@@ -392,6 +456,10 @@ module plc_near_sched
     if (push) begin
       q_write_q[free_idx] <= in_sel.write;
       q_track_q[free_idx] <= in_track;
+    end
+    if (push_second) begin
+      q_write_q[second_free_idx] <= in_second.write;
+      q_track_q[second_free_idx] <= second_track;
     end
   end
 
@@ -602,9 +670,9 @@ module plc_near_sched
   end
 
   assign m_near_wvalid_o = (w_count_q != '0);
-  assign m_near_wdata_o  = wdata_q[w_head_q];
-  assign m_near_wstrb_o  = wstrb_q[w_head_q];
-  assign m_near_wlast_o  = 1'b1;
+  assign m_near_wdata_o = wdata_q[w_head_q];
+  assign m_near_wstrb_o = wstrb_q[w_head_q];
+  assign m_near_wlast_o = 1'b1;
 
   // Deliver read data
   assign rbuf_wr_en_o = r_take && r_track.buffer == NBUF_RBUF;
@@ -631,12 +699,14 @@ module plc_near_sched
     end
   end
 
-  // Count reads held behind a write of their slot
+  // Count reads held behind a write of their slot, one bit per input
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      raw_wait_o <= 1'b0;
+      raw_wait_o <= '0;
     end else begin
-      raw_wait_o <= accept && !in_sel.write && (in_wr_conflict || (same_slot & q_write_q) != '0);
+      raw_wait_o[0] <= accept && !in_sel.write && (in_wr_conflict || (same_slot & q_write_q) != '0);
+      raw_wait_o[1] <= accept_second && !in_second.write && (second_wr_conflict ||
+          (second_same_slot & q_write_q) != '0 || (pair_same_slot && in_sel.write));
     end
   end
 
@@ -677,6 +747,15 @@ module plc_near_sched
   `PLC_ASSERT(a_w_stable, m_near_wvalid_o && !m_near_wready_i |=> m_near_wvalid_o && $stable
                           ({m_near_wdata_o, m_near_wstrb_o}))
   `PLC_ASSERT(a_queue_overflow, push |-> !q_valid_q[free_idx])
+  `PLC_ASSERT(a_second_overflow,
+              push_second |-> !q_valid_q[second_free_idx] && second_free_idx != free_idx)
+  `PLC_ASSERT(a_second_after_first, accept_second |-> accept && second_idx != grant_idx)
+  `PLC_ASSERT(a_ready_accepted, $countones(in_ready)
+              == 32'(accept) + 32'(accept_second) && (in_ready & ~in_valid) == '0)
+  `PLC_ASSERT(a_pair_dep, push && push_second && pair_same_slot |=> q_dep_q[$past(second_free_idx)
+                          ][$past(free_idx)])
+  `PLC_ASSERT(a_pair_older, push && push_second |=> q_older_q[$past(second_free_idx)][$past
+                            (free_idx)] && !q_older_q[$past(free_idx)][$past(second_free_idx)])
   `PLC_ASSERT(a_leave_valid, (leave & ~q_valid_q) == '0)
   `PLC_ASSERT(a_dep_older, (q_dep_q[rd_entry] & ~q_older_q[rd_entry]) == '0)
   `PLC_ASSERT(a_one_read_pick, $onehot0(rd_oldest))

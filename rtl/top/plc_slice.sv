@@ -341,7 +341,7 @@ module plc_slice
   logic wr_ack_valid;
   logic [WDB_IDX_W-1:0] wr_ack_idx;
   logic wr_ack_err;
-  logic raw_wait;
+  logic [1:0] raw_wait;
   err_event_t near_rd_err;
   err_event_t near_wr_err;
   err_event_t far_rd_err;

@@ -44,7 +44,7 @@ module tb;
   logic [DATA_W-1:0] rbuf_wr_data, wbb_wr_data, move_wr_data;
   logic wr_ack_valid, wr_ack_err;
   logic [WDB_IDX_W-1:0] wr_ack_idx;
-  logic raw_wait;
+  logic [1:0] raw_wait;
   logic [7:0] batch_limit = 8'd8;
   logic [1:0] row_switch;
   err_event_t rd_err;
@@ -154,6 +154,7 @@ module tb;
   int next_slot = 0;
   int row_count = 2;  // rows (sets) used for traffic
   int hot_percent = 0;  // chance an op goes to the first row
+  logic [PRODUCERS-1:0] producer_mask = '1;  // producers that offer ops
 
   // Sets used for traffic
   function automatic logic [SET_W-1:0] pick_set();
@@ -555,6 +556,11 @@ module tb;
   int waits[PRODUCERS];
   int wait_max = 0;
   int raw_pulses = 0;
+  int rr_model = 0;
+  int pair_cycles = 0;
+  int pair_missed = 0;
+  int dual_accepts = 0;
+  int same_slot_pairs = 0;
   int err_events[$];
   logic [ADDR_W-1:0] err_addrs[$];
   int rd_expected_errors = 0;
@@ -586,6 +592,11 @@ module tb;
         offered_cycles++;
         if ((in_valid & in_ready) == '0) missed_cycles++;
       end
+      if (measure_rate && $countones(in_valid) >= 2) begin
+        pair_cycles++;
+        if ($countones(in_valid & in_ready) < 2) pair_missed++;
+      end
+
       // Count accepts of others while a producer waits
       for (int p = 0; p < PRODUCERS; p++) begin
         if (in_valid[p] && !in_ready[p] && (in_valid & in_ready) != '0) begin
@@ -593,10 +604,36 @@ module tb;
           if (waits[p] > wait_max) wait_max = waits[p];
         end
       end
-      for (int p = 0; p < PRODUCERS; p++) begin
-        if (in_valid[p] && in_ready[p]) begin
+
+      // Check the grants against round-robin order and record them oldest first
+      begin
+        int granted [$];
+        int offered;
+        granted.delete();
+        offered = 0;
+        for (int k = 0; k < PRODUCERS; k++) begin
+          int p;
+          p = (rr_model + k) % PRODUCERS;
+          if (!in_valid[p]) continue;
+          check(!in_ready[p] || (offered == granted.size() && granted.size() < 2), $sformatf(
+                "producer %0d grant out of round-robin order (pointer %0d)", p, rr_model));
+          offered++;
+          if (in_ready[p]) granted.push_back(p);
+        end
+        check((in_ready & ~in_valid) == '0, "ready without valid");
+        if (granted.size() > 0) rr_model = (granted[$] + 1) % PRODUCERS;
+        if (granted.size() == 2) begin
+          dual_accepts++;
+          if (in_req[granted[0]].set == in_req[granted[1]].set &&
+              in_req[granted[0]].slot == in_req[granted[1]].slot) begin
+            same_slot_pairs++;
+          end
+        end
+        foreach (granted[g]) begin
           near_req_t op;
           int key;
+          int p;
+          p = granted[g];
           op = in_req[p];
           key = slot_key(op.set, op.slot);
           waits[p] = 0;
@@ -760,7 +797,7 @@ module tb;
         acks_seen++;
         if (wr_ack_err) ack_errors++;
       end
-      if (raw_wait) raw_pulses++;
+      raw_pulses += $countones(raw_wait);
       if (rd_err.valid) begin
         err_events.push_back(int'(rd_err.kind));
         err_addrs.push_back(rd_err.addr);
@@ -782,7 +819,9 @@ module tb;
       for (int p = 0; p < PRODUCERS; p++) begin
         if (taken[p]) pending_valid[p] = 1'b0;
         taken[p] = 1'b0;
-        if (!pending_valid[p] && gen_enable && $urandom_range(0, 99) < gen_percent) begin
+        if (!pending_valid[p] && gen_enable && producer_mask[p] && $urandom_range(
+                0, 99
+            ) < gen_percent) begin
           near_req_t op;
           if (make_op(p, op)) begin
             pending[p] = op;
@@ -920,7 +959,8 @@ module tb;
     check(acks_seen == writes_wdb, "every WDB write acknowledged");
     check(raw_pulses > 100, "reads waited behind writes");
 
-    $display("phase 2: conflict-free throughput");
+    $display("phase 2: conflict-free throughput, one producer");
+    producer_mask = 4'b0001;
     distinct_slots = 1'b1;
     gen_percent = 100;
     ready_percent = 100;
@@ -942,6 +982,7 @@ module tb;
     check(aw_latency_max == 1, "AWVALID the cycle after acceptance");
     check(raw_pulses == pulses_before, "no RAW waits without conflicts");
     check(wait_max <= PRODUCERS - 1, $sformatf("round-robin wait bound (%0d)", wait_max));
+    producer_mask = '1;
 
     $display("phase 3: outstanding read limit");
     reads_only = 1'b1;
@@ -972,7 +1013,9 @@ module tb;
     pulses_before = raw_pulses;
     reads_before = reads_checked;
     @(negedge clk_i);
-    void'(make_write_then_read());
+    offer_op(0, 1'b1, 3, 9);
+    repeat (3) @(negedge clk_i);
+    offer_op(1, 1'b0, 3, 9);
     repeat (200) @(posedge clk_i);
     check(raw_pulses == pulses_before + 1, "one RAW wait for the delayed read");
     check(reads_checked == reads_before + 1, "delayed read returned");
@@ -1041,6 +1084,79 @@ module tb;
     batch_report();
     check(forced_switches > 100, "row left at the limit");
 
+    $display("phase 11: paired intake of read-outs and fills");
+    producer_mask = 4'b1100;
+    distinct_slots = 1'b1;
+    gen_percent = 100;
+    ready_percent = 100;
+    write_percent = 100;
+    lat_min = 4;
+    lat_max = 12;
+    ar_latency_max = 0;
+    aw_latency_max = 0;
+    pair_cycles = 0;
+    pair_missed = 0;
+    measure_latency = 1'b1;
+    measure_rate = 1'b1;
+    run(3000);
+    measure_rate = 1'b0;
+    drain(2000);
+    measure_latency = 1'b0;
+    $display("  %0d cycles with two offers, %0d of them with fewer than two accepts", pair_cycles,
+             pair_missed);
+    $display("  max AR latency %0d, max AW latency %0d", ar_latency_max, aw_latency_max);
+    check(pair_cycles > 2500, "both producers kept busy");
+    check(pair_missed == 0, "two ops accepted every cycle that offers two");
+    check(ar_latency_max <= 2, "ARVALID within two cycles of acceptance");
+    check(aw_latency_max <= 2, "AWVALID within two cycles of acceptance");
+    producer_mask = '1;
+
+    $display("phase 12: all four producers busy on eight slots");
+    distinct_slots = 1'b0;
+    row_count = 1;
+    hot_percent = 0;
+    slot_span = 8;
+    gen_percent = 100;
+    ready_percent = 100;
+    write_percent = 40;
+    lat_min = 2;
+    lat_max = 8;
+    dual_accepts = 0;
+    same_slot_pairs = 0;
+    reads_before = reads_checked;
+    pulses_before = raw_pulses;
+    run(5000);
+    drain(3000);
+    $display("  %0d cycles with two accepts, %0d of them to one slot, %0d reads checked",
+             dual_accepts, same_slot_pairs, reads_checked - reads_before);
+    $display("  %0d RAW waits, worst round-robin wait %0d", raw_pulses - pulses_before, wait_max);
+    check(dual_accepts > 200, "two ops accepted in one cycle");
+    check(same_slot_pairs > 20, "same-slot pairs accepted in one cycle");
+    check(reads_checked - reads_before > 1000, "enough reads checked");
+    check(wait_max <= PRODUCERS - 1, $sformatf("round-robin wait bound (%0d)", wait_max));
+
+    $display("phase 13: same-slot write and read offered in one cycle");
+    gen_percent = 0;
+    lat_min = 30;
+    lat_max = 30;
+    begin
+      int raw_expected;
+      raw_expected  = 0;
+      pulses_before = raw_pulses;
+      reads_before  = reads_checked;
+      for (int n = 0; n < 8; n++) begin
+        bit write_first;
+        write_first = n[0];
+        @(negedge clk_i);
+        offer_pair(write_first, 5, 20 + n);
+        if (write_first) raw_expected++;
+        repeat (120) @(posedge clk_i);
+      end
+      $display("  %0d RAW waits, %0d expected", raw_pulses - pulses_before, raw_expected);
+      check(raw_pulses - pulses_before == raw_expected, "RAW waits follow the grant order");
+      check(reads_checked - reads_before == 8, "paired reads returned");
+    end
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "near scheduler test failed");
     $finish;
@@ -1078,25 +1194,39 @@ module tb;
     batch_report();
   endtask
 
-  // Offer a write and, one cycle later, a read of the same slot
-  function automatic bit make_write_then_read();
+  // Offer one op of a kind on a producer, to a fixed slot
+  function automatic void offer_op(input int producer, input bit write, input int set,
+                                   input int slot);
     near_req_t op;
-    op = '0;
-    op.write = 1'b1;
-    op.set = 3;
-    op.slot = 9;
-    op.buffer = NBUF_WDB;
-    op.index = BUF_IDX_W'(take_free(wdb_free, WDB_ENTRIES));
-    wdb_mem[op.index] = random_data();
-    wdb_strb[op.index] = '1;
-    pending[0] = op;
-    pending_valid[0] = 1'b1;
-    op.write = 1'b0;
-    op.buffer = NBUF_RBUF;
-    op.index = BUF_IDX_W'(take_free(rbuf_free, RBUF_ENTRIES));
-    pending[1] = op;
-    pending_valid[1] = 1'b1;
-    return 1'b1;
+    bit saved_reads_only;
+    bit saved_writes_only;
+    saved_reads_only = reads_only;
+    saved_writes_only = writes_only;
+    reads_only = !write;
+    writes_only = write;
+    check(make_op(producer, op), "buffer free for a directed op");
+    reads_only = saved_reads_only;
+    writes_only = saved_writes_only;
+    op.set = SET_W'(set);
+    op.slot = SLOT_W'(slot);
+    pending[producer] = op;
+    pending_valid[producer] = 1'b1;
+  endfunction
+
+  // Offer a write and a read of one slot in one cycle, ordered by the round-robin pointer
+  // The write-back producer (3) offers only reads, so the write moves to the next producer.
+  function automatic void offer_pair(input bit write_first, input int set, input int slot);
+    int first;
+    int second;
+    first  = rr_model;
+    second = (rr_model + 1) % PRODUCERS;
+    if (write_first && first == 3) begin
+      first  = 0;
+      second = 1;
+    end
+    if (!write_first && second == 3) second = 0;
+    offer_op(first, write_first, set, slot);
+    offer_op(second, !write_first, set, slot);
   endfunction
 
   initial begin
