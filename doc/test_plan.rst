@@ -586,7 +586,10 @@ run.
      - Age order of random allocations and completions per set
    * - ``near_sched``
      - Per-slot order and read data under same-slot conflicts, then conflict-free
-       throughput. An independent model checks every issue for the row preference, the
+       throughput from one producer. Two grants per cycle in round-robin order, checked
+       against a model of the pointer, with two producers offering reads and writes every
+       cycle, all four producers busy on eight slots, and a write and a read of one slot
+       offered in one cycle in both grant orders. An independent model checks every issue for the row preference, the
        run limit (8, 4 with a hot row, 1, 0, and 2 changed to 16 under traffic), oldest
        first, the wait bound of 8 times the limit minus 1 issues, and the row-switch
        pulses

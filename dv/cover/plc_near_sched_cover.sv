@@ -28,7 +28,7 @@ module plc_near_sched_cover
     input logic                                               issue_wr,
     input logic            [QUEUE_IDX_W-1:0]                  rd_entry,
     input logic            [QUEUE_IDX_W-1:0]                  wr_entry,
-    input logic                                               raw_wait_o,
+    input logic            [            1:0]                  raw_wait_o,
     input logic            [NEAR_RD_MAX-1:0]                  rd_busy_q,
     input logic            [NEAR_WR_MAX-1:0]                  wr_busy_q
 );
@@ -56,7 +56,7 @@ module plc_near_sched_cover
   `PLC_COVER(cp_near_pass_other_slot,
              !q_empty && ((issue_rd && passed_rd) || (issue_wr && passed_wr)))
   `PLC_COVER(cp_near_kept_own_slot, kept)
-  `PLC_COVER(cp_near_read_after_write, raw_wait_o)
+  `PLC_COVER(cp_near_read_after_write, raw_wait_o != '0)
 
   // Full queue and ID tables
   `PLC_COVER(cp_full_near_queue, &q_valid_q)
