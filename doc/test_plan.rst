@@ -16,7 +16,10 @@ models and answers the near and far ports with memory models that have their own
 latency, jitter, ready patterns and error injection. A test can also hold the R of
 chosen lines in a memory model until it releases them, which fixes the order of a
 response against later decisions on every seed. The default near latency is 40
-cycles and the default far latency is 150 cycles. Every accepted entry is passed to the
+cycles and the default far latency is 150 cycles. The near memory model accepts 64
+outstanding reads and 64 outstanding writes, and the far memory model 160 of each. The
+requirements give the far side 160 outstanding line reads and no separate write limit, and
+a stream of misses over dirty victims writes as many lines as it reads. Every accepted entry is passed to the
 reference model over DPI in acceptance order. At the end of a test the slice is drained,
 and the testbench compares every response and its data, the decision trace, the far
 write-backs, the tag dump, the counters and the error status with the model. The tag
@@ -149,7 +152,8 @@ Performance tests
    * - ``miss_stream_dirty``
      - The streams of ``miss_stream``
      - Far read channel busy at least 0.90 on the dirty-victim stream
-     - Fails, listed, at 0.426, because the placement waits for its victim group
+     - Fails, listed, at 0.426, because the far memory model accepts only 64
+       outstanding far writes
    * - ``batching``
      - One stream of fills, hits and write-backs over four sets, run from reset with
        ``NEAR_BATCH`` at its reset value of 8, then after another reset at 1
@@ -604,7 +608,14 @@ run.
        against earlier snapshots of the live groups, far write order and data per line,
        and forwarded data taken from the youngest older record. Late far read failures
        name one group that waits behind an older group of its set, and the line must be
-       dropped from that group only while other records of the same line still write it
+       dropped from that group only while other records of the same line still write it.
+       Three directed bursts follow, each handed while the chain holds the groups. In the
+       first, 14 groups of 14 sets, a third of them of one line, must read out one line in
+       every cycle from the first near read to the last while the near port is always
+       ready. The second reads out 12 groups of one set in turn, and the third 14 groups
+       of three sets under a slow near port. In every phase the chain release and
+       ``grp_read`` of a group must come exactly one cycle after the near handshake of its
+       last line, never before it.
 
 Murphi cases
 ============
