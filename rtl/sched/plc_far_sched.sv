@@ -81,7 +81,10 @@ module plc_far_sched
     output err_event_t wr_err_o
 );
 
-  localparam int unsigned WDATA_DEPTH = 2;
+  // Four entries take a write every cycle with one W stall to spare. The data arrives a
+  // cycle after the take, and an entry counts as free only in the cycle after its W.
+  localparam int unsigned WDATA_DEPTH = 4;
+  localparam int unsigned WDATA_IDX_W = $clog2(WDATA_DEPTH);
   localparam int unsigned COPY_DEPTH = 4;
   localparam int unsigned COPY_W = $clog2(COPY_DEPTH);
 
@@ -245,12 +248,14 @@ module plc_far_sched
   );
 
   // Copy forwarded lines from the WBB
-  // A copy reads the WBB in a cycle without far write data and writes the FRB in a cycle
-  // without far R data. Its data waits in a register while R beats keep the write port.
+  // A copy whose line is filled takes the WBB read port ahead of a far write, because
+  // writes can be offered every cycle and would starve it. It writes the FRB in a cycle
+  // without far R data, and its data waits in a register while R beats keep that port.
   copy_t copy_q[COPY_DEPTH];
   logic [COPY_W-1:0] copy_head_q;
   logic [COPY_W-1:0] copy_tail_q;
   logic [COPY_W:0] copy_count_q;
+  logic copy_first;
   logic copy_rd;
   logic copy_rd_q;
   logic copy_held_q;
@@ -266,8 +271,8 @@ module plc_far_sched
 
   assign copy_room = copy_count_q < (COPY_W + 1)'(COPY_DEPTH);
   assign fwd_wbb_o = copy_q[copy_head_q].wbb;
-  assign copy_rd = copy_count_q != '0 && fwd_filled_i && !wr_take && !copy_held_q &&
-      (!copy_rd_q || !r_take);
+  assign copy_first = copy_count_q != '0 && fwd_filled_i && !copy_held_q;
+  assign copy_rd = copy_first && (!copy_rd_q || !r_take);
   assign copy_wr = (copy_rd_q || copy_held_q) && !r_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -343,16 +348,17 @@ module plc_far_sched
   logic aw_valid_q;
   logic src_valid_q;
   logic [DATA_W-1:0] wdata_q[WDATA_DEPTH];
-  logic w_head_q, w_tail_q;
-  logic [1:0] w_count_q;
-  logic [1:0] w_used;
+  logic [WDATA_IDX_W-1:0] w_head_q, w_tail_q;
+  logic [WDATA_IDX_W:0] w_count_q;
+  logic [WDATA_IDX_W:0] w_used;
   logic w_pop;
   logic [WBB_IDX_W-1:0] aw_id_q;
   logic [LINE_ADDR_W-1:0] aw_line_q;
 
-  assign w_used = w_count_q + 2'(src_valid_q);
+  assign w_used = w_count_q + (WDATA_IDX_W + 1)'(src_valid_q);
   assign w_pop = m_far_wvalid_o && m_far_wready_i;
-  assign wr_ready_o = (!aw_valid_q || m_far_awready_i) && (w_used < 2'(WDATA_DEPTH));
+  assign wr_ready_o = (!aw_valid_q || m_far_awready_i) &&
+      (w_used < (WDATA_IDX_W + 1)'(WDATA_DEPTH)) && !copy_first;
   assign wr_take = wr_valid_i && wr_ready_o;
 
   assign wbb_rd_en_o = wr_take || copy_rd;
@@ -363,16 +369,16 @@ module plc_far_sched
     if (!rst_ni) begin
       aw_valid_q  <= 1'b0;
       src_valid_q <= 1'b0;
-      w_head_q    <= 1'b0;
-      w_tail_q    <= 1'b0;
+      w_head_q    <= '0;
+      w_tail_q    <= '0;
       w_count_q   <= '0;
     end else begin
       if (wr_take) aw_valid_q <= 1'b1;
       else if (m_far_awready_i) aw_valid_q <= 1'b0;
       src_valid_q <= wr_take;
-      if (src_valid_q) w_tail_q <= !w_tail_q;
-      if (w_pop) w_head_q <= !w_head_q;
-      w_count_q <= w_count_q + 2'(src_valid_q) - 2'(w_pop);
+      if (src_valid_q) w_tail_q <= w_tail_q + 1'b1;
+      if (w_pop) w_head_q <= w_head_q + 1'b1;
+      w_count_q <= w_count_q + (WDATA_IDX_W + 1)'(src_valid_q) - (WDATA_IDX_W + 1)'(w_pop);
     end
   end
 
@@ -478,9 +484,11 @@ module plc_far_sched
   `PLC_ASSERT(a_near_once, frb_rd_en_i |-> !frb_near_done_q[frb_rd_idx_i])
   `PLC_ASSERT(a_free_count, 32'(free_count_q) == FRB_ENTRIES - $countones(frb_busy_q))
   `PLC_ASSERT(a_r_single_beat, m_far_rvalid_i |-> m_far_rlast_i)
-  `PLC_ASSERT(a_wdata_overflow, src_valid_q |-> w_count_q < 2'(WDATA_DEPTH) || w_pop)
+  `PLC_ASSERT(a_wdata_overflow,
+              src_valid_q |-> w_count_q < (WDATA_IDX_W + 1)'(WDATA_DEPTH) || w_pop)
   `PLC_ASSERT(a_copy_frb_busy, copy_wr |-> frb_busy_q[copy_cur_q.frb])
   `PLC_ASSERT(a_copy_one_held, !(copy_rd_q && copy_held_q))
+  `PLC_ASSERT(a_wbb_port_once, !(copy_rd && wr_take))
   `PLC_ASSERT(a_copy_room, copy_push |-> copy_room)
 
 endmodule

@@ -195,6 +195,9 @@ module tb;
   int w_expect[$];
   int aw_unpaired[$];
   int w_unpaired = 0;
+  bit measure_writes = 1'b0;
+  int write_offers = 0;
+  int write_refusals = 0;
   int writes_open[$];
 
   // Forward sources, by WBB entry, and forwards in flight in order
@@ -692,6 +695,12 @@ module tb;
         writes_open.push_back(index);
       end
 
+      // Count offered and refused far writes
+      if (measure_writes && wr_valid) begin
+        write_offers++;
+        if (!wr_ready) write_refusals++;
+      end
+
       // Accept a far write
       if (wr_valid && wr_ready) begin
         aw_expect.push_back(wr_req);
@@ -1054,7 +1063,25 @@ module tb;
     check(fwd_beside_r > 100, "copies held while R beats took the FRB write port");
     check(fwd_filled_count == fwd_accepted, "every forward copied");
 
-    $display("phase 7: reset under traffic");
+    $display("phase 7: far writes offered every cycle");
+    read_percent = 0;
+    write_percent = 100;
+    release_percent = 90;
+    ready_percent = 100;
+    latency_min = 1;
+    latency_max = 3;
+    fwd_percent = 0;
+    measure_writes = 1'b1;
+    count_start = writes_accepted;
+    run(4000);
+    measure_writes = 1'b0;
+    drain(5000);
+    $display("  %0d writes offered, %0d refused, %0d accepted", write_offers, write_refusals,
+             writes_accepted - count_start);
+    check(write_offers > 3000, "far writes offered in most cycles");
+    check(write_refusals * 100 < write_offers, "a far write taken every cycle without backpressure");
+
+    $display("phase 8: reset under traffic");
     fwd_percent = 20;
     r_err_percent = 10;
     b_err_percent = 10;
