@@ -111,7 +111,7 @@ Units
    * - Far scheduler
      - ``plc_far_sched``
      - Far reads into the far read buffer, forwarded lines copied from the write-back
-       buffer into it, and far writes from the write-back buffer. The ID of a far read
+       buffer into it, and far writes from the write-back buffer, one per cycle. The ID of a far read
        is its far read buffer entry, and the ID of a far write is its write-back buffer
        entry.
    * - Response scheduler
@@ -490,11 +490,23 @@ writes outstanding at a 150-cycle write latency. A far memory that accepts fewer
 the stream to that count divided by the write latency, whatever the engine does.
 
 A dirty miss of 16 lines also hands the near scheduler 32 operations, the 16 read-out
-reads and the 16 fills of the new super-block. The near scheduler takes one operation per
-cycle from its four producers, so a dirty stream cannot go faster than one miss every 32
-cycles, about 0.5 far read busy, until it takes a read and a write in one cycle (review
-row W7). The read-out then runs at about half a line per cycle because of this, and
-groups wait for their pick and live longer than the estimate above.
+reads and the 16 fills of the new super-block. The near scheduler takes two operations
+per cycle from two producers (Near port batching), so the read-out and the fills enter
+side by side, and each near channel carries one line for every far read.
+
+The far scheduler takes one far write per cycle. The write data arrives from the
+write-back buffer one cycle after the take, and a W queue entry counts as free only in
+the cycle after its W handshake, so the queue has four entries. With two it took two
+writes in every three cycles, which held a dirty stream to 0.67 lines per cycle (review
+row W8).
+
+On ``miss_stream_dirty`` in the default build the stream then runs at the rate of the
+tag pipeline's placement, exactly as the footprint stream without dirty victims. Signal
+counters bound into a copy of the testbench (not committed) saw no cycle in which the
+near queue was full, a producer of the near scheduler waited, the read-out waited for a
+write-back buffer entry or a far write waited. A write-back buffer entry lived about 198
+cycles, with 151 entries busy on average at 0.76 lines per cycle, so the 192 entries
+carry up to 0.97 lines per cycle.
 
 Far writes of one line
 ----------------------
@@ -569,9 +581,10 @@ cycle.
 
 The far scheduler takes a forwarded read with a far read buffer entry, like any far read,
 and puts it in a four-entry copy queue instead of on AR. The head of the queue waits until
-its write-back buffer entry holds data. It then reads the write-back buffer in a cycle
-without far write data and writes the far read buffer in a cycle without a far R beat,
-because RREADY is always high. A copy that meets an R beat waits in a register. The
+its write-back buffer entry holds data. It then reads the write-back buffer, and a far
+write offered in that cycle waits, because far writes can be offered every cycle and
+would otherwise starve the copy. The copy writes the far read buffer in a cycle without a
+far R beat, because RREADY is always high. A copy that meets an R beat waits in a register. The
 fill is reported to the miss engine in the next cycle exactly like an R beat with OKAY.
 The pin is removed when the copy reads the write-back buffer, and an entry is freed by its
 far B or by the last copy from it, whichever comes later.

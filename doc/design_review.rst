@@ -12,7 +12,7 @@ in the design or the reason for none, and the test or run that covers it with it
 Tests are named by their testbench names, and the Murphi models run with ``make model``. A
 failing test that is marked listed is a known issue in ``known_failures.txt``. Later work
 that changes the architecture is reviewed the same way and adds rows here. Rows W1 to W6
-come from the review of the pipelined victim read-out, and W7 from its measurement.
+come from the review of the pipelined victim read-out, and W7 and W8 from its measurement.
 
 .. list-table::
    :header-rows: 1
@@ -108,9 +108,9 @@ come from the review of the pipelined victim read-out, and W7 from its measureme
        0.17 lines per cycle.
      - Far read target missed on dirty streams
      - The write-back buffer has 192 entries.
-     - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.426
-       busy, listed as a known issue, limited by the 64 outstanding far writes of the
-       testbench's far memory model and then by the near scheduler (W7).
+     - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.800
+       busy, listed as a known issue, limited by the placement as the footprint stream.
+       About 151 entries are busy on average at 0.76 lines per cycle.
    * - R8
      - Reads served through the near port after their fill live about 240 cycles. At one
        super-block miss per 17.8 cycles that needs about 207 response buffer entries
@@ -466,21 +466,34 @@ come from the review of the pipelined victim read-out, and W7 from its measureme
        one operation per cycle from its four producers, so the stream needs 32 cycles per
        miss where 17.8 are allowed.
      - Far read target missed on dirty streams
-     - Not fixed in the write-back engine. The near scheduler must take a read and a write
-       in the same cycle (Write-back engine, Group count).
-     - ``miss_stream_dirty``, listed. With the far memory model accepting 160 far writes
-       (a copy of the testbench, not committed), it reaches 0.505 busy on 2,048 sets and
-       0.510 on 64 sets, 31.7 cycles per miss, with no cycle in which the placement waits
-       for a group.
+     - The near scheduler takes two operations per cycle from two different producers,
+       in round-robin order, with the second ordered behind the first when both touch one
+       slot (Porgy-LLC Slice Design, section Near port batching).
+     - The ``near_sched`` unit test checks the grants, per-slot order and read data with
+       two and with four producers busy. ``miss_stream_dirty`` stays listed, at 0.800
+       busy, where the near queue never fills and no producer waits.
+   * - W8
+     - With the near port fixed (W7), far writes leave at two in every three cycles. The
+       far scheduler's W queue has two entries, its data arrives a cycle after the take,
+       and a popped entry counts as free only a cycle later. The dirty stream cannot pass
+       0.67 lines per cycle.
+     - Far read target missed on dirty streams
+     - The W queue has four entries, so a far write is taken every cycle. A forward copy
+       whose line is filled then takes the write-back buffer read port ahead of a far
+       write, because writes offered every cycle would otherwise starve it.
+     - The ``far_sched`` unit test refuses fewer than 1% of writes offered every cycle
+       (0 of 3,999). A copy with two entries refuses 1,333 and fails. With the writes
+       ahead of the copies, only 5 forwards are copied in the forward phase, and it fails.
+       ``miss_stream_dirty`` reaches 0.800, where it was 0.559 before.
 
 Known issues
 ============
 
 The following cases stay open in the current design:
 
-* The footprint streams reach 0.801 and 0.426 far read busy against 0.90 (S4). The dirty
-  stream is held at 0.426 by the testbench's far memory model, which accepts 64
-  outstanding far writes, and after that at about 0.5 by the near scheduler (W7). Block
+* The footprint streams reach 0.801 and 0.800 far read busy against 0.90 (S4). Over
+  dirty victims the stream is held by the placement like the stream without them, after
+  the fixes of W7 and W8, and its write-back buffer runs at about 80% of its entries. Block
   misses, maintenance and repair steps now hold only their set, but structural decisions
   still go one at a time, and a super-block miss waits while the previous placement is
   in flight.

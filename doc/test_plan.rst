@@ -601,8 +601,10 @@ run.
      - Far read buffer accounting and data, write data from the write-back buffer, the
        outstanding limit, and every read and write error reported once, including read
        and write errors in the same and in consecutive cycles. Forwarded copies from the
-       write-back buffer beside R beats and far write data. Pinned entries copied and freed
-       by the later of the near read and the unpin
+       write-back buffer beside R beats and far write data, where every copy must still be
+       made while far writes are offered in every cycle. Pinned entries copied and freed
+       by the later of the near read and the unpin. Far writes offered in every cycle with
+       the far port always ready, where fewer than 1% of the offers may be refused
    * - ``wb_engine``
      - Random victim groups of three tags in two sets, B in any order, far read look-ups
        against earlier snapshots of the live groups, far write order and data per line,

@@ -173,8 +173,8 @@ and a far latency of 150 cycles.
 | Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 48 on all four builds it runs, no hit over | `make test` (`bm_overlap`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
-| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 on 2,048 sets, 0.436 on 64 sets (missed) | `make test` (`miss_stream_dirty`) |
-| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.5 with `NEAR_BATCH` 8, 47.9 with 1 | `make test` (`batching`) |
+| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.800 on 2,048 sets, 0.800 on 64 sets (missed) | `make test` (`miss_stream_dirty`) |
+| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 44.0 with `NEAR_BATCH` 8, 46.6 with 1 | `make test` (`batching`) |
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
@@ -234,18 +234,15 @@ of the paths that end in it.
   at the clock edge, and the instrumented build most likely orders them differently. This
   was not investigated further, so a fault in `plc_far_sched` is not ruled out.
 - The far read channel reaches only 0.801 when every footprint line is read after its
-  miss, and 0.426 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
+  miss, and 0.800 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
   listed). The footprint stream takes 20 pipeline cycles per super-block where 17.8 are
   allowed. The miss waits 2 cycles in stage 3 for its predictor lookup, and the first
-  attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims the
-  stream is held first by the testbench's far memory model, which accepts at most 64
-  outstanding far writes, or 0.43 lines per cycle at a 150-cycle latency, where the
-  stream writes 0.9. With a copy of the testbench whose far model accepts 160 (not
-  committed), the stream reaches 0.505 busy on 2,048 sets (0.479 with the earlier
-  read-out), and the placement no longer waits for a victim group (281 cycles before).
-  It then takes 31.7 cycles per miss, because the near scheduler takes one operation
-  per cycle from its producers and a dirty miss hands it 32 (16 read-out reads and 16
-  fills).
+  attached read waits 2 cycles in stage 4 for the start slot. The dirty stream is held by
+  the same placement. Signal counters bound into a copy of the testbench (not committed)
+  saw no cycle in which the near scheduler's queue was full or one of its producers
+  waited, the victim read-out waited or a far write waited. A write-back buffer entry
+  lives about 198 cycles, so the 192 entries carry at most about 0.97 dirty lines per
+  cycle, close to the 0.9 that the target needs.
 - `m5_reuse` forces a stage 4 request whose MSHR retires and is allocated again while
   it waits for the near port (Design Review, row M5) as far as the ports allow. The MSHR
   index and the stage of the read are not visible at the ports. A copy of the slice
