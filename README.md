@@ -219,6 +219,10 @@ of the paths that end in it.
 | Front end | 4,001 | 544 | 13 | +676.6 |
 | Reset synchronizer and top | 43 | 2 | 0 | +1,497.3 |
 
+The near scheduler figures predate its two-operation intake, and the far scheduler figures
+predate its four-entry far write data queue, which adds 1,024 flip-flops. Neither unit has
+been synthesized since.
+
 ## Known issues
 
 - `.ci/run` is too slow for its limits. On 8 cores it took 50 minutes against about 30,
