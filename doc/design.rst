@@ -104,14 +104,14 @@ Units
        line and looks up far reads for forwarding.
    * - Near scheduler
      - ``plc_near_sched``
-     - Takes near operations from the tag pipeline, the hold queue, the miss engine and
-       the write-back engine in round-robin order, keeps up to 8 of them waiting and
-       issues out of order across slots while keeping per-slot order on the near port.
-       Batches each channel per row.
+     - Takes up to two near operations per cycle from the tag pipeline, the hold queue,
+       the miss engine and the write-back engine in round-robin order, keeps up to 8 of
+       them waiting and issues one read and one write per cycle, out of order across
+       slots while keeping per-slot order on the near port. Batches each channel per row.
    * - Far scheduler
      - ``plc_far_sched``
      - Far reads into the far read buffer, forwarded lines copied from the write-back
-       buffer into it, and far writes from the write-back buffer. The ID of a far read
+       buffer into it, and far writes from the write-back buffer, one per cycle. The ID of a far read
        is its far read buffer entry, and the ID of a far write is its write-back buffer
        entry.
    * - Response scheduler
@@ -303,7 +303,23 @@ residents in start order, their victim group fields and their line counts from o
 block (``plc_victim_list``).
 
 Near port batching
-===========
+==================
+
+The near scheduler accepts up to two operations per cycle from two different producers,
+of any kind. Both grants follow one round-robin pointer over the four producers (hit,
+held, move and write-back read). The first grant is the first valid producer at or after
+the pointer, the second grant is the next valid producer after it, and the pointer then
+moves past the last grant. A waiting producer is therefore granted within three cycles
+that accept another producer. The first grant needs one free queue entry and the second
+needs two, so the second input never waits for the issue decision of the first.
+
+When both operations of one cycle touch one slot, the first grant is the older one. The
+second entry records the first as older and depends on it, exactly as if they had arrived
+in consecutive cycles, and a read that is second behind a write of its slot counts as a
+wait in ``RAW_WAITS``. Only the first grant can bypass an empty queue. If it does, the
+second operation is queued and meets the first in the outstanding tables on the next
+cycle. Both inputs are compared with the outstanding read and write tables in the cycle
+of their acceptance.
 
 A near row is one set, so the read and the write channel of the near scheduler each keep
 the set of their last issue as the open row, together with the length of the current run
@@ -474,11 +490,23 @@ writes outstanding at a 150-cycle write latency. A far memory that accepts fewer
 the stream to that count divided by the write latency, whatever the engine does.
 
 A dirty miss of 16 lines also hands the near scheduler 32 operations, the 16 read-out
-reads and the 16 fills of the new super-block. The near scheduler takes one operation per
-cycle from its four producers, so a dirty stream cannot go faster than one miss every 32
-cycles, about 0.5 far read busy, until it takes a read and a write in one cycle (review
-row W7). The read-out then runs at about half a line per cycle because of this, and
-groups wait for their pick and live longer than the estimate above.
+reads and the 16 fills of the new super-block. The near scheduler takes two operations
+per cycle from two producers (Near port batching), so the read-out and the fills enter
+side by side, and each near channel carries one line for every far read.
+
+The far scheduler takes one far write per cycle. The write data arrives from the
+write-back buffer one cycle after the take, and a W queue entry counts as free only in
+the cycle after its W handshake, so the queue has four entries. With two it took two
+writes in every three cycles, which held a dirty stream to 0.67 lines per cycle (review
+row W8).
+
+On ``miss_stream_dirty`` in the default build the stream then runs at the rate of the
+tag pipeline's placement, exactly as the footprint stream without dirty victims. Signal
+counters bound into a copy of the testbench (not committed) saw no cycle in which the
+near queue was full, a producer of the near scheduler waited, the read-out waited for a
+write-back buffer entry or a far write waited. A write-back buffer entry lived about 198
+cycles, with 151 entries busy on average at 0.76 lines per cycle, so the 192 entries
+carry up to 0.97 lines per cycle.
 
 Far writes of one line
 ----------------------
@@ -553,9 +581,10 @@ cycle.
 
 The far scheduler takes a forwarded read with a far read buffer entry, like any far read,
 and puts it in a four-entry copy queue instead of on AR. The head of the queue waits until
-its write-back buffer entry holds data. It then reads the write-back buffer in a cycle
-without far write data and writes the far read buffer in a cycle without a far R beat,
-because RREADY is always high. A copy that meets an R beat waits in a register. The
+its write-back buffer entry holds data. It then reads the write-back buffer, and a far
+write offered in that cycle waits, because far writes can be offered every cycle and
+would otherwise starve the copy. The copy writes the far read buffer in a cycle without a
+far R beat, because RREADY is always high. A copy that meets an R beat waits in a register. The
 fill is reported to the miss engine in the next cycle exactly like an R beat with OKAY.
 The pin is removed when the copy reads the write-back buffer, and an entry is freed by its
 far B or by the last copy from it, whichever comes later.

@@ -590,7 +590,10 @@ run.
      - Age order of random allocations and completions per set
    * - ``near_sched``
      - Per-slot order and read data under same-slot conflicts, then conflict-free
-       throughput. An independent model checks every issue for the row preference, the
+       throughput from one producer. Two grants per cycle in round-robin order, checked
+       against a model of the pointer, with two producers offering reads and writes every
+       cycle, all four producers busy on eight slots, and a write and a read of one slot
+       offered in one cycle in both grant orders. An independent model checks every issue for the row preference, the
        run limit (8, 4 with a hot row, 1, 0, and 2 changed to 16 under traffic), oldest
        first, the wait bound of 8 times the limit minus 1 issues, and the row-switch
        pulses
@@ -598,8 +601,10 @@ run.
      - Far read buffer accounting and data, write data from the write-back buffer, the
        outstanding limit, and every read and write error reported once, including read
        and write errors in the same and in consecutive cycles. Forwarded copies from the
-       write-back buffer beside R beats and far write data. Pinned entries copied and freed
-       by the later of the near read and the unpin
+       write-back buffer beside R beats and far write data, where every copy must still be
+       made while far writes are offered in every cycle. Pinned entries copied and freed
+       by the later of the near read and the unpin. Far writes offered in every cycle with
+       the far port always ready, where fewer than 1% of the offers may be refused
    * - ``wb_engine``
      - Random victim groups of three tags in two sets, B in any order, far read look-ups
        against earlier snapshots of the live groups, far write order and data per line,
