@@ -71,6 +71,14 @@ class tb_mem_model;
 
   // Lines whose read responses are held back until a test releases them
   bit held_lines[longint];
+
+  // Hold every write response back while set
+  bit hold_writes;
+
+  // Give an armed read fault only to the oldest outstanding read of its line, so that the
+  // fault follows issue order when two reads of one line are outstanding
+  bit fault_oldest_read;
+
   longint read_errors;
   longint write_errors;
 
@@ -140,6 +148,7 @@ class tb_mem_model;
     faults.delete();
     injected.delete();
     held_lines.delete();
+    hold_writes = 1'b0;
     read_errors  = 0;
     write_errors = 0;
     epoch++;
@@ -197,6 +206,15 @@ class tb_mem_model;
     return count;
   endfunction
 
+  // True when a read of the same line was issued before this one and is still outstanding
+  function bit older_read(tb_mem_read read);
+    foreach (reads[i]) begin
+      if (reads[i] == read) return 1'b0;
+      if (reads[i].addr[47:6] == read.addr[47:6]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function bit read_held(bit [47:0] addr);
     longint line_addr;
     line_addr = longint'(addr) >> 6;
@@ -215,11 +233,11 @@ class tb_mem_model;
   endfunction
 
   // Decide whether a response fails, consuming an armed fault first
-  function bit pick_error(bit read, bit [47:0] addr, tb_mem_write write);
+  function bit pick_error(bit read, bit [47:0] addr, tb_mem_write write, bit skip_faults = 1'b0);
     longint line_addr;
     line_addr = longint'(addr) >> 6;
     foreach (faults[i]) begin
-      if (faults[i].read != read || faults[i].line_addr != line_addr) continue;
+      if (skip_faults || faults[i].read != read || faults[i].line_addr != line_addr) continue;
       if (faults[i].match_data && (write.strb != faults[i].strb || !strobed_equal(
               write.data, faults[i].data, write.strb
           )))
@@ -322,7 +340,8 @@ class tb_mem_model;
         ready.push_back(i);
       if (ready.size() != 0) begin
         r_current = reads[ready[rng.range(0, ready.size()-1)]];
-        r_current.failed = pick_error(1'b1, r_current.addr, null);
+        r_current.failed =
+            pick_error(1'b1, r_current.addr, null, fault_oldest_read && older_read(r_current));
         vif.rdata = r_current.failed ? poison(longint'(r_current.addr) >> 6) :
             line_data(longint'(r_current.addr) >> 6);
       end
@@ -333,7 +352,7 @@ class tb_mem_model;
     vif.rlast = r_current != null;
 
     // Complete a due write, whose data lands in memory when B is presented
-    if (b_current == null) begin
+    if (b_current == null && !hold_writes) begin
       ready.delete();
       foreach (writes[i]) if (writes[i].due <= cycle) ready.push_back(i);
       if (ready.size() != 0) begin

@@ -19,6 +19,7 @@ package tb_test_pkg;
   `include "tb_tests_cover.svh"
   `include "tb_tests_attach.svh"
   `include "tb_tests_model.svh"
+  `include "tb_tests_inflight.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -266,6 +267,34 @@ package tb_test_pkg;
       end
       "r6_refetch_partial_write": begin
         tb_r6_refetch_partial_test t = new(name, env);
+        test = t;
+      end
+      "two_placements": begin
+        tb_two_placements_test t = new(name, env);
+        test = t;
+      end
+      "placement_block_miss": begin
+        tb_placement_block_miss_test t = new(name, env);
+        test = t;
+      end
+      "handoff_full": begin
+        tb_handoff_full_test t = new(name, env);
+        test = t;
+      end
+      "threshold_older_placement": begin
+        tb_threshold_older_test t = new(name, env);
+        test = t;
+      end
+      "reset_inflight": begin
+        tb_reset_inflight_test t = new(name, env);
+        test = t;
+      end
+      "overlap_random": begin
+        tb_overlap_random_test t = new(name, env);
+        test = t;
+      end
+      "bm_stream": begin
+        tb_bm_stream_test t = new(name, env);
         test = t;
       end
       default: test = null;

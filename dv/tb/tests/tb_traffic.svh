@@ -44,7 +44,7 @@ class tb_traffic;
     endcase
   endfunction
 
-  function tb_axi_txn make();
+  virtual function tb_axi_txn make();
     tb_axi_txn txn;
     int line;
     txn = new();
