@@ -14,10 +14,12 @@ Top-level testbench
 The testbench (``dv/tb``) drives the upstream AXI4 and APB4 ports with bus-functional
 models and answers the near and far ports with memory models that have their own
 latency, jitter, ready patterns and error injection. A test can also hold the R of
-chosen lines in a memory model until it releases them, which fixes the order of a
-response against later decisions on every seed. The default near latency is 40
-cycles and the default far latency is 150 cycles. Every accepted entry is passed to the
-reference model over DPI in acceptance order. At the end of a test the slice is drained,
+chosen lines in a memory model until it releases them, or hold every B of the far
+memory, which fixes the order of a response against later decisions on every seed. An
+armed far read error can be limited to the oldest outstanding read of its line, so that
+it fails the read that the model expects when two reads of one line are outstanding.
+The default near latency is 40 cycles and the default far latency is 150 cycles. Every
+accepted entry is passed to the reference model over DPI in acceptance order. At the end of a test the slice is drained,
 and the testbench compares every response and its data, the decision trace, the far
 write-backs, the tag dump, the counters and the error status with the model. The tag
 dump is compared only in runs without injected errors.
@@ -26,7 +28,9 @@ The reference model also predicts far read errors. A test arms an error on a lin
 far memory model and in the reference model together, and the next far read of that line
 that a decision makes then fails in both. The model answers SLVERR to every request to
 the failed line until a full write to it or the repair step, changes no data on a partial
-write to it, and applies the repair when the slice traces a step of kind 6. The repair
+write to it, and applies the repair when the slice traces a step of kind 6. Each miss with
+a failed far read owes its own step, also a block miss on a residency whose earlier miss
+still owes one, and a traced step takes the oldest step owed to its super-block. The repair
 evicts the super-block with no predictor update and nothing added to ``LINES_USED`` or
 ``LINES_UNUSED``. The repair and every earlier eviction write back the dirty lines except
 a failed line that no full write has replaced, and a failed line that a later miss fetched
@@ -513,6 +517,102 @@ in addition.
        accepted right behind decisions. Runs on the geometries of ``placement_overlap``,
        two seeds each.
      - Passes
+
+In-flight decision tests
+========================
+
+These tests put two super-block placements and a block miss in flight together. The
+decisions are held with the memory model on every seed, so that they overlap whatever
+the latency of the decision path. Every run is compared with the model like every other
+run, tag dump after drain included, and the checks below are made in addition. They
+pass on the design that takes one structural decision at a time and check the same
+ordering rules on a design that overlaps them.
+
+Most of the tests hold the hand-off of a decision with a full hold queue. A read miss
+whose 16 far reads are held is followed by a partial write to each of its lines and then
+a read of that line, 33 requests in all. Reads of a fetched line with no write ahead of
+them wait outside the hold queue, so only the writes and the reads behind them fill it.
+None of the 33 requests may be answered while the fill is held. The decisions behind
+them are released together when the test releases the fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``two_placements``
+     - Eight rounds of two super-block misses ``A`` and ``B`` in different sets, accepted
+       back to back behind a full hold queue, with reads, full and partial writes to
+       their footprint lines and reads after the writes. One of the two evicts a row of
+       dirty residents, the sets of ``A`` and ``B`` share a tag bank in half the rounds,
+       and ``A`` is a full write in a quarter. The fills of both are held. The two misses
+       must take consecutive orders and be traced as super-block misses in their sets.
+       When the fill of ``B`` alone is released, every request of ``B`` must complete
+       while the first four reads of ``A`` stay open. Runs on the default build and on 64
+       sets.
+     - Passes
+   * - ``placement_block_miss``
+     - Eight rounds of a super-block miss in set ``x`` and a block miss in set ``z``,
+       each first in turn, behind a full hold queue. The block miss is a read or a partial
+       write of line 8 of a 15-line resident with dirty lines above it, and it grows the
+       resident or relocates a 4-line neighbor. Reads and writes to another resident of
+       ``x``, to the placement's lines and to lines of ``z`` above and at line 8 are queued
+       behind. When the far read of line 8 is released, every request to ``z`` must
+       complete while the placement's fill is still held. Runs on the default build and on
+       64 sets with 16 tags.
+     - Passes
+   * - ``handoff_full``
+     - A placement with dirty victims, a block miss and a placement of another set back to
+       back, then hits to eight other sets and requests to the three sets, each time with
+       one receiver full: the hold queue (filler as above), the victim groups (16 dirty
+       evictions with every far B held, at least 16 far writes must be waiting) and the
+       MSHRs (16 one-line misses with their far reads held, released youngest first). The
+       three decisions must take consecutive orders and trace their kinds and sets. Runs
+       on the default build and on 64 sets.
+     - Passes
+   * - ``threshold_older_placement``
+     - With ``T1`` = 1 and ``T2`` = 2, misses ``A`` and ``B`` in two sets under one key
+       behind a full hold queue, then a read or full write of line 5 of ``A`` that crosses
+       ``T2``, right behind ``B`` or one hit later, and a miss ``D`` under the key right
+       behind the crossing. ``B`` must hold only line 0, ``D`` lines 0 and 5, and a miss
+       under the key after drain only line 0, read from the tag dump. The tag dump must
+       show ``A`` at level 2 and ``B`` and ``D`` at level 1. Four instances, on the default
+       build and on 64 sets with 16 tags.
+     - Passes
+   * - ``reset_inflight``
+     - Two placements and a block miss behind a full hold queue with their fills held, and
+       a reset of 1 to 8 cycles after 0 to 40 more cycles. A read queued during the reset
+       must be the first entry and be accepted within ``SETS``/8 + 522 cycles, and no
+       response may come for a request accepted before the reset. The same decisions then
+       run on the fresh slice and are released, followed by 1,000 random requests over
+       their sets. Three runs, from random initial state (Verilator seeds 31 to 33).
+     - Passes with seeds 32 and 33. Run 1 fails, listed. With Verilator seed 31 the far
+       read buffer assertion ``a_wr_addr_range`` fires in cycle 5 while ``rst_ni`` is low,
+       before the test starts, and ``smoke`` stops the same way with that seed.
+   * - ``overlap_random``
+     - ``decision_overlap`` traffic (2,400 requests over four sets, two of them in one tag
+       bank, markers and a flush or invalidate walk in each of four phases) with random
+       ready on every near and far channel, upstream R and B backpressure and AW and W
+       skew. Four of the ``TAGS`` + 4 super-blocks are only read. In the last two phases,
+       far read errors are armed on lines of read-only super-blocks that are not resident
+       on a drained slice, four per phase, and lines that the traffic did not fetch are
+       read at the end of the phase. Every armed error must be given and repaired, every
+       decision kind must be traced and requests must follow decisions in their own set
+       and in others. The tag dump is compared after the first two phases only. Runs on the
+       eight geometries of ``random``.
+     - Passes
+   * - ``bm_stream``
+     - A 4-line resident in each of the first 512 sets (all sets on smaller builds), then
+       two block misses per set by reads and two by full writes, each stream sent at once.
+       Every decision must be traced as a growth, and the rate of each stream is printed
+       as block misses per 100 cycles, from the first to the last trace. The only bound is
+       one block miss per 100 cycles, which catches a stall. Runs on the default build and
+       on 64 sets with 16 tags.
+     - Passes. Before the decisions overlap, seed 1 on the default build gives 9.67 block
+       misses per 100 cycles by reads, where the 16 MSHRs wait for the far reads, and 25.00
+       by full writes, one decision every 4 cycles (``make test``).
 
 Unit tests
 ==========

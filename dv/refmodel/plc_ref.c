@@ -33,7 +33,6 @@ typedef struct {
   int level;
   uint32_t key;
   int rank;
-  int repair;
   uint64_t refetched;
 } entry_t;
 
@@ -734,8 +733,11 @@ static int take_armed(uint64_t line_addr) {
 }
 
 // Mark the lines of a far read decision whose read is armed to fail, and the failed lines
-// that it reads again with good data
+// that it reads again with good data. Each miss with a failed read owes its own repair step,
+// also when an older miss of the same residency still owes one, because each MSHR keeps its
+// own repair record.
 static void fetch_lines(entry_t *entry, int set_index, uint64_t lines) {
+  int repair = 0;
   int line;
   for (line = 0; line < model.sb_lines; line++) {
     uint64_t addr = line_address(entry->tag, set_index, line);
@@ -744,16 +746,16 @@ static void fetch_lines(entry_t *entry, int set_index, uint64_t lines) {
       if (line_failed(addr)) entry->refetched |= 1ull << line;
       continue;
     }
-    if (!entry->repair && model.repairs_pending < MAX_ARMED) {
-      entry->repair = ++model.next_repair_id;
+    if (!repair && model.repairs_pending < MAX_ARMED) {
+      repair = ++model.next_repair_id;
       model.repair_set[model.repairs_pending] = set_index;
       model.repair_tag[model.repairs_pending] = entry->tag;
-      model.repair_id[model.repairs_pending] = entry->repair;
+      model.repair_id[model.repairs_pending] = repair;
       model.repairs_pending++;
     }
     if (model.failed_count < MAX_ARMED) {
       model.failed_addr[model.failed_count] = addr;
-      model.failed_repair[model.failed_count] = entry->repair;
+      model.failed_repair[model.failed_count] = repair;
       model.failed_count++;
     }
   }

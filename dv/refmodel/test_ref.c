@@ -1070,6 +1070,36 @@ static void case_refetched_eviction(void) {
   end_case();
 }
 
+static void case_two_failed_misses(void) {
+  svBitVecVal data[WORDS];
+  int64_t back_addr;
+  int resp;
+  begin_case("failed reads of a super-block miss and a block miss of one residency");
+  setup(64, 8, 64, 0);
+  set_default_fp(fp_lines(16));
+
+  // Line 3 fails in the super-block miss and line 20 in a block miss before its repair
+  plc_ref_fail_far_read(line_addr(60, 44, 3));
+  plc_ref_fail_far_read(line_addr(60, 44, 20));
+  read_line(60, 44, 0, 1, NULL);
+  resp = plc_ref_read(address(60, 44, 20), 1, data);
+  expect(resp == 2, "block miss whose own read fails answers %d", resp);
+  expect(plc_ref_repairs_pending() == 2, "repairs pending %d, expected one per miss",
+         plc_ref_repairs_pending());
+  drain_events();
+
+  // The first repair evicts the super-block and the second finds it gone
+  expect(plc_ref_repair(44, 60) == 1, "first repair of tag 60 accepted");
+  expect(plc_ref_repair(44, 60) == 1, "second repair of tag 60 accepted");
+  expect(plc_ref_repairs_pending() == 0, "repairs pending %d", plc_ref_repairs_pending());
+  expect(!plc_ref_writeback_pop(&back_addr, data), "repairs of clean lines write back");
+  read_line(60, 44, 3, 2, data);
+  expect_pattern(data, line_addr(60, 44, 3));
+  read_line(60, 44, 20, 2, data);
+  expect_pattern(data, line_addr(60, 44, 20));
+  end_case();
+}
+
 static void case_strobes(void) {
   svBitVecVal first[WORDS];
   svBitVecVal second[WORDS];
@@ -1370,6 +1400,7 @@ int main(void) {
   case_far_read_error();
   case_failed_refetch();
   case_refetched_eviction();
+  case_two_failed_misses();
   case_strobes();
   case_trace_layout();
   case_random();

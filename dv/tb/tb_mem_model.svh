@@ -148,7 +148,7 @@ class tb_mem_model;
     faults.delete();
     injected.delete();
     held_lines.delete();
-    hold_writes = 1'b0;
+    hold_writes  = 1'b0;
     read_errors  = 0;
     write_errors = 0;
     epoch++;

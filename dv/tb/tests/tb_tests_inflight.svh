@@ -39,12 +39,14 @@ class tb_inflight_test extends tb_overlap_test;
     trace_t record;
     bit found;
     found = order >= 0 && trace_at(order, record);
-    check(found && int'(record.set) == set &&
-              (block ? is_block_miss(record.kind) : record.kind == TRACE_SB_MISS), $sformatf(
+    check(found && int'(record.set) == set && (block ? is_block_miss(record.kind
+          ) : record.kind == TRACE_SB_MISS), $sformatf(
           "%s: order %0d traced %s, expected a %s in set %0d",
           label,
           order,
-          found ? env.sb.trace_text(record) : "nothing",
+          found ? env.sb.trace_text(
+              record
+          ) : "nothing",
           block ? "block miss" : "super-block miss",
           set
           ));
@@ -77,7 +79,9 @@ class tb_inflight_test extends tb_overlap_test;
   task wait_traced(int order, int limit, output bit found);
     longint start;
     start = env.cycle;
-    while (traced_cycle(order) < 0 && env.cycle - start < longint'(limit))
+    while (traced_cycle(
+        order
+    ) < 0 && env.cycle - start < longint'(limit))
       @(posedge env.slice_vif.clk);
     found = traced_cycle(order) >= 0;
   endtask
@@ -116,7 +120,7 @@ class tb_inflight_test extends tb_overlap_test;
 
   // Find the order of every queued request of the round, once all are accepted
   function void resolve_groups(int from);
-    int used[int];
+    int used  [int];
     int order;
     foreach (group_addrs[group]) begin
       group_orders[group] = {};
@@ -124,7 +128,9 @@ class tb_inflight_test extends tb_overlap_test;
         order = -1;
         for (int k = from; k < env.sb.entries.size() && order < 0; k++)
         if ((env.sb.entries[k].kind == ENTRY_READ || env.sb.entries[k].kind == ENTRY_WRITE) &&
-            env.sb.entries[k].addr == group_addrs[group][i] && !used.exists(k))
+            env.sb.entries[k].addr == group_addrs[group][i] && !used.exists(
+                k
+            ))
           order = k;
         if (order >= 0) used[order] = 1;
         group_orders[group].push_back(order);
@@ -164,17 +170,16 @@ class tb_inflight_test extends tb_overlap_test;
     void'(env.read(filler_lines[0], 160, spare_hint()));
     env.wait_accepted(from + 1);
     for (int k = 0; k < HOLD_ENTRIES / 2; k++)
-      void'(env.write(filler_lines[1+k%15], 161 + k, spare_hint(), rng.line(),
-                      partial_strobes()));
+      void'(env.write(filler_lines[1+k%15], 161 + k, spare_hint(), rng.line(), partial_strobes()));
     env.wait_accepted(from + 1 + HOLD_ENTRIES / 2);
-    for (int k = 0; k < HOLD_ENTRIES / 2; k++) void'(env.read(filler_lines[1+k%15], 161 + k,
-                                                              spare_hint()));
+    for (int k = 0; k < HOLD_ENTRIES / 2; k++)
+      void'(env.read(filler_lines[1+k%15], 161 + k, spare_hint()));
     env.wait_accepted(from + count);
     for (int k = 0; k < count; k++) filler_orders.push_back(from + k);
     env.wait_cycles(30);
 
-    // Partial writes are acknowledged only once their line is in the slice, and the reads
-    // need the held fill
+    // Check that nothing was answered. Partial writes are acknowledged only once their line
+    // is in the slice, and the reads need the held fill.
     open = 0;
     foreach (filler_orders[i]) if (!env.sb.entries[filler_orders[i]].done) open++;
     $display("[%0d] hold queue filler: %0d requests to set %0d open", env.cycle, open, set);
@@ -198,8 +203,8 @@ class tb_inflight_test extends tb_overlap_test;
   // Fill a row with TAGS residents and no free slot, each with line 1 dirty
   task fill_row(int set, int first_tag);
     int share;
-    int tags[$];
-    int sets[$];
+    int tags  [$];
+    int sets  [$];
     share = 256 / TAGS < SB_LINES ? 256 / TAGS : SB_LINES;
     for (int t = 0; t < TAGS; t++) tags.push_back(first_tag + t);
     sets.push_back(set);
@@ -218,8 +223,7 @@ class tb_inflight_test extends tb_overlap_test;
     if (neighbor) allocate(lines(0, 3), '{tag + 1}, sets);
     void'(env.write(env.addr_of(tag, set, 10), 254, spare_hint(), rng.line(), '1));
     void'(env.write(env.addr_of(tag, set, 12), 254, spare_hint(), rng.line(), partial_strobes()));
-    if (neighbor)
-      void'(env.write(env.addr_of(tag + 1, set, 1), 254, spare_hint(), rng.line(), '1));
+    if (neighbor) void'(env.write(env.addr_of(tag + 1, set, 1), 254, spare_hint(), rng.line(), '1));
     env.wait_idle();
   endtask
 
@@ -272,8 +276,14 @@ class tb_two_placements_test extends tb_inflight_test;
     tag_b = 41 + 2 * r;
     footprint = lines(0, 15);
     phase($sformatf(
-          "round %0d: placements in sets %0d and %0d, %s victims", r, x_set, y_set, pick(
-          r % 2 == 0, "the first with dirty", "the second with dirty")));
+          "round %0d: placements in sets %0d and %0d, %s victims",
+          r,
+          x_set,
+          y_set,
+          pick(
+              r % 2 == 0, "the first with dirty", "the second with dirty"
+          )
+          ));
     if (r % 2 == 0) fill_row(x_set, 200);
     else fill_row(y_set, 200);
 
@@ -283,8 +293,8 @@ class tb_two_placements_test extends tb_inflight_test;
     fill_hold_queue(filler_set);
     clear_groups();
 
-    // Both misses back to back, then reads of both footprints right behind
-    from = env.sb.entries.size();
+    // Send both misses back to back, then reads of both footprints
+    from   = env.sb.entries.size();
     miss_a = env.addr_of(tag_a, x_set, 0);
     miss_b = env.addr_of(tag_b, y_set, 2);
     if (r % 4 == 3) void'(env.write(miss_a, 1, spare_hint(), rng.line(), '1));
@@ -296,7 +306,7 @@ class tb_two_placements_test extends tb_inflight_test;
       queue_request("b", tag_b, y_set, 3 + k, 0);
     end
 
-    // Writes once both misses are in, because AW would otherwise win the alternation
+    // Queue the writes once both misses are in, because AW would otherwise win the alternation
     env.wait_accepted(from + 2);
     queue_request("a", tag_a, x_set, 6, 1);
     queue_request("a", tag_a, x_set, 7, 2);
@@ -328,14 +338,16 @@ class tb_two_placements_test extends tb_inflight_test;
     wait_traced(from + 1, 5000, found);
     check(found, $sformatf("round %0d: younger placement not traced after the release", r));
 
-    // The requests of B finish while the fill of A is still held. The first four reads of A
-    // go to lines that only the held fill brings.
+    // Release the fill of B alone. Its requests must finish while the first four reads of A,
+    // which only the held fill can answer, stay open.
     release_lines(tag_b, y_set);
     wait_group("b", 4000, done);
     check(done, $sformatf(
           "round %0d: %0d requests of placement B open while only the fill of A is held",
           r,
-          open_in_group("b")
+          open_in_group(
+              "b"
+          )
           ));
     for (int i = 0; i < 4; i++) begin
       if (group_orders["a"][i] < 0) continue;
@@ -352,8 +364,8 @@ class tb_two_placements_test extends tb_inflight_test;
     expect_decision($sformatf("round %0d placement B", r), order_b, y_set, 1'b0);
     $display("[%0d] round %0d: misses accepted %0d cycle(s) apart, traced at +%0d and +%0d",
              env.cycle, r, env.sb.entries[from+1].accept_cycle - env.sb.entries[from].accept_cycle,
-             traced_cycle(from) - env.sb.entries[from].accept_cycle,
-             traced_cycle(from + 1) - env.sb.entries[from].accept_cycle);
+             traced_cycle(from) - env.sb.entries[from].accept_cycle, traced_cycle(from + 1
+             ) - env.sb.entries[from].accept_cycle);
     sets = '{filler_set, x_set, y_set};
     compare_sets(sets);
   endtask
@@ -420,7 +432,7 @@ class tb_placement_block_miss_test extends tb_inflight_test;
           )
           ));
 
-    // A dirty resident beside the placement, and the block-miss layout
+    // Place a dirty resident beside the placement and build the block-miss layout
     sets = '{x_set};
     allocate(lines(0, 15), '{tag_v}, sets);
     void'(env.write(env.addr_of(tag_v, x_set, 3), 254, spare_hint(), rng.line(), '1));
@@ -433,7 +445,7 @@ class tb_placement_block_miss_test extends tb_inflight_test;
     fill_hold_queue(filler_set);
     clear_groups();
 
-    from = env.sb.entries.size();
+    from   = env.sb.entries.size();
     miss_a = env.addr_of(tag_a, x_set, 0);
     miss_c = env.addr_of(tag_s, z_set, 8);
     if (placement_first) void'(env.read(miss_a, 1, spare_hint()));
@@ -449,7 +461,7 @@ class tb_placement_block_miss_test extends tb_inflight_test;
     queue_request("z", tag_s, z_set, 14, 0);
     if (neighbor) queue_request("z", tag_s + 1, z_set, 1, 0);
 
-    // Writes to both sets once the two decisions are in
+    // Queue writes to both sets once the two decisions are in
     env.wait_accepted(from + 2);
     queue_request("x", tag_v, x_set, 4, 1);
     queue_request("z", tag_s, z_set, 13, 2);
@@ -475,13 +487,15 @@ class tb_placement_block_miss_test extends tb_inflight_test;
     wait_traced(from + 1, 5000, found);
     check(found, $sformatf("round %0d: second decision not traced after the release", r));
 
-    // The block-miss set finishes while the placement's fill is still held
+    // Release the block miss alone and expect its set to finish before the placement's fill
     env.far_mem.release_read(miss_c);
     wait_group("z", 4000, done);
     check(done, $sformatf(
           "round %0d: %0d requests of set %0d open while only the placement's fill is held",
           r,
-          open_in_group("z"),
+          open_in_group(
+              "z"
+          ),
           z_set
           ));
     check(!env.sb.entries[order_a].done, $sformatf(
@@ -492,8 +506,8 @@ class tb_placement_block_miss_test extends tb_inflight_test;
     expect_decision($sformatf("round %0d placement", r), order_a, x_set, 1'b0);
     expect_decision($sformatf("round %0d block miss", r), order_c, z_set, 1'b1);
     $display("[%0d] round %0d: placement traced at +%0d, block miss at +%0d cycles", env.cycle, r,
-             traced_cycle(order_a) - env.sb.entries[from].accept_cycle, traced_cycle(order_c) -
-             env.sb.entries[from].accept_cycle);
+             traced_cycle(order_a) - env.sb.entries[from].accept_cycle, traced_cycle(order_c
+             ) - env.sb.entries[from].accept_cycle);
     sets = '{filler_set, x_set, z_set};
     compare_sets(sets);
   endtask
@@ -545,8 +559,7 @@ class tb_handoff_full_test extends tb_inflight_test;
     queue_request("z", tag_s, z_set, 13, 0);
   endtask
 
-  task check_trio(string label, int x_set, int y_set, int z_set, int tag_a, int tag_b,
-                  int tag_s);
+  task check_trio(string label, int x_set, int y_set, int z_set, int tag_a, int tag_b, int tag_s);
     int sets[$];
     env.wait_accepted(from + 3 + queued_count());
     env.wait_idle();
@@ -567,9 +580,9 @@ class tb_handoff_full_test extends tb_inflight_test;
     expect_decision({label, " block miss C"}, order_c, z_set, 1'b1);
     expect_decision({label, " placement B"}, order_b, y_set, 1'b0);
     $display("[%0d] %s: traced at +%0d, +%0d and +%0d cycles after A was accepted", env.cycle,
-             label, traced_cycle(order_a) - env.sb.entries[from].accept_cycle,
-             traced_cycle(order_c) - env.sb.entries[from].accept_cycle, traced_cycle(order_b) -
-             env.sb.entries[from].accept_cycle);
+             label, traced_cycle(order_a) - env.sb.entries[from].accept_cycle, traced_cycle(order_c
+             ) - env.sb.entries[from].accept_cycle, traced_cycle(order_b
+             ) - env.sb.entries[from].accept_cycle);
     sets = '{x_set, y_set, z_set};
     compare_sets(sets);
   endtask
@@ -583,8 +596,8 @@ class tb_handoff_full_test extends tb_inflight_test;
     fill_hold_queue(base);
     send_trio(base + 1, base + 2, base + 3, 50, 51, 80);
     wait_quiet(200);
-    $display("[%0d] %0d decisions traced with the hold queue full", env.cycle,
-             traced_from(from, 3));
+    $display("[%0d] %0d decisions traced with the hold queue full", env.cycle, traced_from(from, 3
+             ));
     release_filler();
     check_trio("hold queue full", base + 1, base + 2, base + 3, 50, 51, 80);
   endtask
@@ -616,8 +629,7 @@ class tb_handoff_full_test extends tb_inflight_test;
           "only %0d far writes of %0d dirty evictions waiting for B", waiting, GROUPS));
     send_trio(base + 1, base + 2, base + 3, 52, 53, 82);
     wait_quiet(300);
-    $display("[%0d] %0d decisions traced with every far B held", env.cycle,
-             traced_from(from, 3));
+    $display("[%0d] %0d decisions traced with every far B held", env.cycle, traced_from(from, 3));
     env.far_mem.hold_writes = 1'b0;
     check_trio("victim groups full", base + 1, base + 2, base + 3, 52, 53, 82);
     compare_sets(group_sets);
@@ -643,8 +655,7 @@ class tb_handoff_full_test extends tb_inflight_test;
           "only %0d of %0d misses issued their far read", env.far_mem.reads.size(), MSHRS));
     send_trio(base + 1, base + 2, base + 3, 54, 55, 84);
     wait_quiet(200);
-    $display("[%0d] %0d decisions traced with every MSHR busy", env.cycle,
-             traced_from(from, 3));
+    $display("[%0d] %0d decisions traced with every MSHR busy", env.cycle, traced_from(from, 3));
     for (int m = MSHRS - 1; m >= 0; m--) begin
       env.far_mem.release_read(env.addr_of(240, miss_sets[m], 0));
       env.wait_cycles(20);
@@ -657,7 +668,7 @@ class tb_handoff_full_test extends tb_inflight_test;
     if (!needs_default_lines()) return;
     pick_window(64);
 
-    // Residents for the hits to other sets
+    // Place residents for the hits to other sets
     for (int i = 0; i < 8; i++) hit_sets.push_back(window + 56 + i);
     allocate(lines(0, 11), '{hit_tag}, hit_sets);
     hold_queue_phase(window);
@@ -749,20 +760,22 @@ class tb_threshold_older_test extends tb_inflight_test;
       order_d = order_of(env.addr_of(402, d_set, 0), from);
       $display("[%0d] orders: A %0d, B %0d, crossing %0d, D %0d", env.cycle, order_a, order_b,
                order_x, order_d);
-      check(order_a == from && order_b == from + 1 && order_x == from + 2 + spacer &&
-                order_d == order_x + 1, $sformatf(
-            "instance %0d: orders %0d, %0d, %0d and %0d are not the planned ones",
-            j,
-            order_a,
-            order_b,
-            order_x,
-            order_d
-            ));
+      check(
+          order_a == from && order_b == from + 1 && order_x == from + 2 + spacer &&
+                order_d == order_x + 1,
+          $sformatf(
+          "instance %0d: orders %0d, %0d, %0d and %0d are not the planned ones",
+          j,
+          order_a,
+          order_b,
+          order_x,
+          order_d
+          ));
       expect_decision($sformatf("instance %0d A", j), order_a, x_set, 1'b0);
       expect_decision($sformatf("instance %0d B", j), order_b, y_set, 1'b0);
       expect_decision($sformatf("instance %0d D", j), order_d, d_set, 1'b0);
 
-      // Predictor state seen through the tag dump and later lookups under the key
+      // Check the predictor state through the tag dump and a later lookup under the key
       check_footprint($sformatf("instance %0d B", j), y_set, 401, lines(0, 0));
       check_footprint($sformatf("instance %0d D", j), d_set, 402, both);
       check_footprint($sformatf("instance %0d A", j), x_set, 400, lines(0, 15));
@@ -850,12 +863,14 @@ class tb_reset_inflight_test extends tb_inflight_test;
           "reset for %0d cycles with %0d requests open, %0d traces since the first decision",
           hold,
           open,
-          traced_from(first, 3)
+          traced_from(
+              first, 3
+          )
           ));
     check(open >= HOLD_ENTRIES, $sformatf("only %0d requests open at the reset", open));
     env.apply_reset(hold);
 
-    // A read queued during reset is the first entry after the array walk
+    // Queue a read during reset, which must be the first entry after the array walk
     probe = env.addr_of(72, y_set, 0);
     void'(env.read(probe, 6, spare_hint()));
     env.wait_reset_done();
@@ -864,12 +879,13 @@ class tb_reset_inflight_test extends tb_inflight_test;
     bound = SETS / 8 + 520 + 2;
     $display("[%0d] first read accepted %0d cycles after reset (bound %0d)", env.cycle,
              env.sb.entries[0].accept_cycle - env.reset_release_cycle, bound);
-    check(env.sb.entries[0].addr == probe &&
+    check(
+        env.sb.entries[0].addr == probe &&
               env.sb.entries[0].accept_cycle - env.reset_release_cycle <= longint'(bound),
-          "first read after reset not accepted within the array walk bound");
+        "first read after reset not accepted within the array walk bound");
     env.wait_idle();
 
-    // The same decisions on the fresh slice, again held in flight and then released
+    // Repeat the decisions on the fresh slice, held in flight and then released
     phase("the same decisions after the reset");
     prepare(x_set, z_set);
     hold_lines(70, x_set, lines(0, 15));
@@ -958,7 +974,7 @@ class tb_overlap_random_test extends tb_decision_overlap_test;
     bit [47:0] addr;
     env.drain();
     env.sb.feed_all();
-    for (int tries = 0; tries < 8 * count && count > 0; tries++) begin
+    for (int tries = 0; tries < 64 && count > 0; tries++) begin
       set  = traffic.sets[rng.range(0, traffic.sets.size()-1)];
       tag  = ro_traffic.read_only_tags[rng.range(0, ro_traffic.read_only_tags.size()-1)];
       addr = env.addr_of(tag, set, int'(rng.range(0, SB_LINES - 1)));
@@ -978,7 +994,7 @@ class tb_overlap_random_test extends tb_decision_overlap_test;
   task use_errors();
     for (int attempt = 0; attempt < 3 && env.far_mem.armed_faults() != 0; attempt++) begin
       foreach (env.far_mem.faults[i])
-        void'(env.read(48'(env.far_mem.faults[i].line_addr << 6), 200, 16'(rng.next32())));
+      void'(env.read(48'(env.far_mem.faults[i].line_addr << 6), 200, 16'(rng.next32())));
       env.drain();
     end
   endtask
@@ -998,7 +1014,7 @@ class tb_overlap_random_test extends tb_decision_overlap_test;
     traffic.random_hint_percent = 50;
     env.far_mem.fault_oldest_read = 1'b1;
 
-    // Random ready on every channel and upstream R and B backpressure
+    // Apply random ready on every channel and upstream R and B backpressure
     env.master.rready_percent = 50;
     env.master.bready_percent = 50;
     env.master.skew_percent = 40;
@@ -1013,7 +1029,8 @@ class tb_overlap_random_test extends tb_decision_overlap_test;
 
     phases = 4;
     phase($sformatf(
-          "%0d requests in %0d phases, far read errors in the last %0d", ops, phases, error_phases));
+          "%0d requests in %0d phases, far read errors in the last %0d", ops, phases, error_phases
+          ));
     fork
       write_markers();
       begin
@@ -1043,7 +1060,7 @@ class tb_overlap_random_test extends tb_decision_overlap_test;
       end
     join
 
-    // Every armed error was given, decided and repaired
+    // Check that every armed error was given, decided and repaired
     env.drain();
     env.sb.feed_all();
     $display("[%0d] far read errors: %0d armed, %0d given, %0d repair steps, %0d SLVERR reads",
@@ -1147,7 +1164,7 @@ class tb_bm_stream_test extends tb_inflight_test;
     allocate(lines(0, 3), '{9}, sets);
     env.drain();
 
-    // Reads fetch their line, full writes need no far read
+    // Measure reads, which fetch their line, and full writes, which need no far read
     stream("reads", 1'b0, 4, read_rate);
     stream("full writes", 1'b1, 4 + passes, write_rate);
     phase($sformatf(

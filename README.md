@@ -174,6 +174,7 @@ and a far latency of 150 cycles.
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 (missed) | `make test` (`miss_stream_dirty`) |
+| Block misses decided per 100 cycles, two per set over 512 sets | None stated, a figure | 9.67 by reads, 25.00 by full writes, with one structural decision at a time | `make test` (`bm_stream`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.5 with `NEAR_BATCH` 8, 47.9 with 1 | `make test` (`batching`) |
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
@@ -256,6 +257,11 @@ of the paths that end in it.
   miss also waits while the previous placement is in flight, because there is one
   placement entry. At most 16 requests (half the hold queue) attach to one placement,
   and a request to the demanded line itself never attaches, so it waits for the layout.
+- `reset_inflight` stops on run 1 (Verilator seed 31, listed). The far read buffer's
+  `a_wr_addr_range` assertion fires in cycle 5 while `rst_ni` is still low, so the run
+  ends before the test starts. `smoke` stops the same way with that seed and with seed
+  35. The specification asks that nothing depends on the initial state of flops, and the
+  cause has not been looked for. Runs 2 and 3 (seeds 32 and 33) pass.
 - `placement_overlap` reads its own tag-debug values with a poll loop that stops after
   3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
 - Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
