@@ -529,11 +529,13 @@ pass on the design that takes one structural decision at a time and check the sa
 ordering rules on a design that overlaps them.
 
 Most of the tests hold the hand-off of a decision with a full hold queue. A read miss
-whose 16 far reads are held is followed by a partial write to each of its lines and then
-a read of that line, 33 requests in all. Reads of a fetched line with no write ahead of
-them wait outside the hold queue, so only the writes and the reads behind them fill it.
-None of the 33 requests may be answered while the fill is held. The decisions behind
-them are released together when the test releases the fill.
+whose 16 far reads are held is followed by 16 partial writes to its lines 1 to 15 and then
+16 reads of the same lines, 33 requests in all. Reads of a fetched line with no write
+ahead of them wait outside the hold queue, so only the writes and the reads behind them
+fill it. None of the 33 requests may be answered while the fill is held. The decisions
+behind them are released together when the test releases the fill. On the current design
+no decision behind the filler is traced before the release, and each test prints how
+many were.
 
 .. list-table::
    :header-rows: 1
