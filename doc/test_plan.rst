@@ -534,8 +534,9 @@ whose 16 far reads are held is followed by 16 partial writes to its lines 1 to 1
 ahead of them wait outside the hold queue, so only the writes and the reads behind them
 fill it. None of the 33 requests may be answered while the fill is held. The decisions
 behind them are released together when the test releases the fill. On the current design
-no decision behind the filler is traced before the release, and each test prints how
-many were.
+no decision behind the filler is traced before the release. ``two_placements``,
+``handoff_full`` and ``reset_inflight`` print how many were, and ``two_placements``,
+``placement_block_miss`` and ``handoff_full`` print when each decision was traced.
 
 .. list-table::
    :header-rows: 1
