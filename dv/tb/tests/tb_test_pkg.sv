@@ -20,6 +20,7 @@ package tb_test_pkg;
   `include "tb_tests_attach.svh"
   `include "tb_tests_model.svh"
   `include "tb_tests_inflight.svh"
+  `include "tb_tests_pipe.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -295,6 +296,42 @@ package tb_test_pkg;
       end
       "bm_stream": begin
         tb_bm_stream_test t = new(name, env);
+        test = t;
+      end
+      "pipe_attach_limit_shared": begin
+        tb_pipe_attach_limit_shared_test t = new(name, env);
+        test = t;
+      end
+      "pipe_attacher_after_retire": begin
+        tb_pipe_attacher_after_retire_test t = new(name, env);
+        test = t;
+      end
+      "pipe_attacher_merged_at_handoff": begin
+        tb_pipe_attacher_merged_test t = new(name, env);
+        test = t;
+      end
+      "pipe_lookup_history_set": begin
+        tb_pipe_lookup_history_test t = new(name, env);
+        test = t;
+      end
+      "pipe_lookup_reserved_victim": begin
+        tb_pipe_lookup_victim_test t = new(name, env);
+        test = t;
+      end
+      "pipe_mshr_order": begin
+        tb_pipe_mshr_order_test t = new(name, env);
+        test = t;
+      end
+      "pipe_placement_after_s4": begin
+        tb_pipe_placement_s4_test t = new(name, env);
+        test = t;
+      end
+      "pipe_set_held_to_handoff": begin
+        tb_pipe_set_held_test t = new(name, env);
+        test = t;
+      end
+      "pipe_decision_update_reserved": begin
+        tb_pipe_update_order_test t = new(name, env);
         test = t;
       end
       default: test = null;
