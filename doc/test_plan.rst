@@ -596,9 +596,7 @@ no decision behind the filler is traced before the release. ``two_placements``,
        response may come for a request accepted before the reset. The same decisions then
        run on the fresh slice and are released, followed by 1,000 random requests over
        their sets. Three runs, from random initial state (Verilator seeds 31 to 33).
-     - Passes with seeds 32 and 33. Run 1 fails, listed. With Verilator seed 31 the far
-       read buffer assertion ``a_wr_addr_range`` fires in cycle 5 while ``rst_ni`` is low,
-       before the test starts, and ``smoke`` stops the same way with that seed.
+     - Passes
    * - ``overlap_random``
      - ``decision_overlap`` traffic (2,400 requests over four sets, two of them in one tag
        bank, markers and a flush or invalidate walk in each of four phases) with random

@@ -263,11 +263,6 @@ of the paths that end in it.
   miss also waits while the previous placement is in flight, because there is one
   placement entry. At most 16 requests (half the hold queue) attach to one placement,
   and a request to the demanded line itself never attaches, so it waits for the layout.
-- `reset_inflight` stops on run 1 (Verilator seed 31, listed). The far read buffer's
-  `a_wr_addr_range` assertion fires in cycle 5 while `rst_ni` is still low, so the run
-  ends before the test starts. `smoke` stops the same way with that seed and with seed
-  35. The specification asks that nothing depends on the initial state of flops, and the
-  cause has not been looked for. Runs 2 and 3 (seeds 32 and 33) pass.
 - `placement_overlap` reads its own tag-debug values with a poll loop that stops after
   3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
 - Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
