@@ -82,7 +82,7 @@ class tb_pipe_case_test extends tb_inflight_test;
     for (int m = 0; m < count; m++) begin
       busy_lines.push_back(env.addr_of(tag, first_set + m, 0));
       env.far_mem.hold_read(busy_lines[$]);
-      void'(env.read(busy_lines[$], 5, spare_hint()));
+      void'(env.read(busy_lines[$], 127, spare_hint()));
     end
     start = env.cycle;
     while (env.far_mem.held_reads() < earlier + count && env.cycle - start < 5000)
@@ -115,7 +115,7 @@ class tb_pipe_case_test extends tb_inflight_test;
     env.far_mem.hold_writes = 1'b1;
     earlier = env.far_mem.writes.size();
     for (int g = 0; g < GROUPS; g++)
-      void'(env.read(env.addr_of(group_tag, first_set + g, 0), 4, spare_hint()));
+      void'(env.read(env.addr_of(group_tag, first_set + g, 0), 126, spare_hint()));
     group_tag++;
     start = env.cycle;
     while (env.far_mem.writes.size() < earlier + GROUPS && env.cycle - start < 20000)
@@ -266,8 +266,15 @@ class tb_pipe_attacher_after_retire_test extends tb_pipe_case_test;
     void'(env.read(env.addr_of(50, s_set, 0), 1, spare_hint()));
     void'(env.read(block_addr, 2, spare_hint()));
     for (int h = 0; h < crossings[r]; h++)
-      void'(env.read(env.addr_of(30, hit_first + h, 1), 3 + h, spare_hint()));
+      void'(env.read(env.addr_of(30, hit_first + h, 1), 20 + h, spare_hint()));
     void'(env.read(env.addr_of(50, s_set, 1), 9, spare_hint()));
+    wait_accepted_for(from + 3 + crossings[r], 300, done);
+    wait_quiet(200);
+    $display("[%0d] %0d of %0d requests accepted and %0d of 2 decisions traced with the victim groups full",
+             env.cycle, env.sb.entries.size() - from, 3 + crossings[r], traced_from(from, 2));
+
+    // Free the victim groups. The attached read must not wait for the block miss's fill.
+    env.far_mem.hold_writes = 1'b0;
     env.wait_accepted(from + 3 + crossings[r]);
     order_p = order_of(env.addr_of(50, s_set, 0), from);
     order_b = order_of(block_addr, from);
@@ -275,12 +282,6 @@ class tb_pipe_attacher_after_retire_test extends tb_pipe_case_test;
     check(order_p == from && order_b == from + 1 && order_x == from + 2 + crossings[r], $sformatf(
           "round %0d: orders %0d, %0d and %0d are not the planned ones", r, order_p, order_b, order_x
           ));
-    wait_quiet(200);
-    $display("[%0d] %0d of 2 decisions traced with the victim groups full", env.cycle,
-             traced_from(from, 2));
-
-    // Free the victim groups. The attached read must not wait for the block miss's fill.
-    env.far_mem.hold_writes = 1'b0;
     wait_answered(order_x, 4000, done);
     check(done, $sformatf(
           "round %0d: attached read of line 1 not answered while the block miss's far read is held",
