@@ -461,15 +461,16 @@ are made in addition. Unless noted, they run on the default build.
      - Passes
    * - ``attach_limit``
      - Three read misses with a 32-line default footprint, demanding line 0, line 9 and
-       line 40 (the last in a set already filled with dirty residents). The far read of the
+       line 40, each in a set filled with dirty residents while every victim group waits
+       for a held far B, so that the placement stays in flight. The far read of the
        demanded line is held, and 24 reads over 16 other footprint lines and 8 full and
        partial writes (three to one line) are queued right behind the miss. More than
-       ``HOLD_ENTRIES`` / 2 of them must be accepted before the miss is traced, and the
-       demanded read must stay unanswered for 400 cycles after the last one is accepted.
-       The read is then released, and every response is compared with the model. Runs
-       on the default build and on 64 sets with 16 tags.
-     - Passes. In every round on both builds, 19 of the 32 requests are accepted before
-       the miss is traced.
+       ``HOLD_ENTRIES`` / 2 of them must be accepted and the miss must not be traced while
+       the far B are held. Once they are released, the demanded read must stay unanswered
+       for 400 cycles after the last request is accepted. The read is then released, and
+       every response is compared with the model. Runs on the default build and on 64 sets
+       with 16 tags.
+     - Passes
 
 Overlap tests
 -------------
@@ -619,6 +620,93 @@ no decision behind the filler is traced before the release. ``two_placements``,
      - Passes. Before the decisions overlap, seed 1 on the default build gives 9.67 block
        misses per 100 cycles by reads, where the 16 MSHRs wait for the far reads, and 25.00
        by full writes, one decision every 4 cycles (``make test``).
+
+Pipeline model tests
+--------------------
+
+Each of these tests replays one counterexample of the pipeline Murphi model (files
+``dv/tests/cases/murphi_pipe_*.txt``, whose last line names the test). The model finds
+the order, and the test builds the layout and the stalls that give it on the slice with
+held far reads, held far B, a stalled near AR channel or busy MSHRs. Every run is
+compared with the model like every other run, tag dump after drain included, and the
+checks below are made in addition. The hold of every far B keeps a placement with dirty
+victims waiting for a victim group, so that it stays in flight as long as the test needs.
+Where a test stalls the near AR channel, it first counts the reads that the slice takes
+with the channel stalled and then sweeps the number of stalled reads ahead of its own
+requests across that depth, so that one round puts the hit in stage 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``pipe_attach_limit_shared``
+     - Two placements in sets with dirty rows, both waiting for a victim group, then 32
+       reads of their footprint lines 1 to 15, alternating, with both fills held. No read
+       may be answered while the fills are held. Once the far B and then the fills are
+       released, every read must be answered within 5,000 cycles. Default build and 64 sets.
+     - Passes
+   * - ``pipe_attacher_after_retire``
+     - With ``T1`` = 1 and ``T2`` = 2, 15 MSHRs busy and every victim group waiting for a
+       B, a placement ``P`` with dirty victims, a block miss of another set, 2 to 4 hits
+       that cross ``T2`` and fill the update queue, and a read of line 1 of ``P`` that
+       crosses ``T2`` too. The block miss can only take the MSHR of ``P`` after it retires,
+       and its far read is held. Once the far B are released, the attached read must be
+       answered within 4,000 cycles while the block miss is still open. Three rounds,
+       default build and 64 sets.
+     - Passes
+   * - ``pipe_attacher_merged_at_handoff``
+     - A miss, a hit of another set and a full write of line 1 of the miss's super-block,
+       behind 5 to 11 near reads stalled for 200 cycles, with the write sent before or
+       after the hit. The tag dump must hold the write's line dirty, and after other tags
+       evict the super-block, a read of line 1 must return the written data in the slice
+       and in the model. Fourteen rounds, default build and 64 sets with 16 tags.
+     - Passes
+   * - ``pipe_lookup_history_set``
+     - With ``T1`` = 1 and ``T2`` = 2, keys ``K2`` to ``K5`` of one history set written
+       after ``K1``, so that ``K2`` is its oldest way. With every MSHR busy, a block miss
+       of another set, a hit of the resident under ``K1`` that crosses ``T2``, 0 to 2 hits,
+       and a miss under ``K2``. The miss must fetch the default footprint (lines 0 to 15).
+       Three instances, default build and 64 sets.
+     - Passes
+   * - ``pipe_lookup_reserved_victim``
+     - With ``T1`` = 1, ``V`` is the oldest resident of a full row and ``KM`` the oldest
+       way of the history set of ``V``'s key. A miss that evicts ``V``, 0 to 3 hits and a
+       miss under ``KM``. The first miss must evict ``V``, and the second must fetch the
+       default footprint. Four instances, default build, 64 sets with 16 tags and 128
+       sets with 32-line super-blocks.
+     - Passes
+   * - ``pipe_mshr_order``
+     - A block miss and, 0 to 4 cycles later, a miss of another set whose fill is held,
+       with 15 MSHRs busy. The block miss must be answered within 1,000 cycles while the
+       miss waits. Four instances, default build and 64 sets.
+     - Passes
+   * - ``pipe_placement_after_s4``
+     - Under ``MAX_AVG``, sixteen 16-line residents whose ranks make the run of the four
+       first ones, which holds ``R``, score highest. A hit of dirty line 1 of ``R`` and a
+       64-line miss behind 7 to 14 near reads stalled for 300 cycles. The miss must evict
+       the four residents, and the hit must return ``R``'s data. The test prints how many
+       misses were traced after the near reads were released. Eight rounds, on 64 and 512
+       sets with 16 tags, because with 8 tags no run that holds the most recent resident
+       can win.
+     - Passes. On the design with one structural decision at a time, 5 of 8 misses are
+       traced after the release.
+   * - ``pipe_set_held_to_handoff``
+     - ``R`` is the oldest resident of a full row. A miss of ``S`` that evicts ``R``, then
+       reads of lines 0 and 1 of ``R`` 2 to 7 cycles after it, and in four more instances
+       4 to 12 cycles after it with an older placement that waits for a victim group. The
+       miss must evict ``R``, and the read of line 0 must be traced as a super-block miss.
+       Default build and 64 sets with 16 tags.
+     - Passes
+   * - ``pipe_decision_update_reserved``
+     - With ``T1`` = 3, ``R`` and ``D`` allocated under one key with two used lines each.
+       A block miss of line 9 of ``R`` and a hit of line 3 of ``D`` right behind it or 1 to
+       2 hits later, both crossing ``T1``, in one instance with every MSHR busy, where the
+       hit must be answered while the block miss waits. A later miss under the key must
+       fetch lines 0, 2 and 3. Four instances, default build and 64 sets with 16 tags.
+     - Passes
 
 Unit tests
 ==========

@@ -17,10 +17,10 @@ package tb_test_pkg;
   `include "tb_tests_overlap.svh"
   `include "tb_tests_stage4.svh"
   `include "tb_tests_cover.svh"
-  `include "tb_tests_attach.svh"
   `include "tb_tests_model.svh"
   `include "tb_tests_inflight.svh"
   `include "tb_tests_pipe.svh"
+  `include "tb_tests_attach.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);

@@ -1,12 +1,11 @@
 // Attach limit tests
 
-class tb_attach_limit_test extends tb_test;
+class tb_attach_limit_test extends tb_pipe_case_test;
 
   int first_trace;
 
   function new(string name, tb_env env);
     super.new(name, env);
-    env.sb.keep_traces = 1'b1;
   endfunction
 
   // Cycle of the super-block miss trace of (tag, set) for the entry at order, or -1
@@ -33,7 +32,7 @@ class tb_attach_limit_test extends tb_test;
   endtask
 
   // One super-block miss with more footprint requests behind it than can attach
-  task round(int tag, int set, int demanded, bit full_set);
+  task round(int tag, int set, int demanded, bit first);
     bit [47:0] demanded_addr;
     bit [47:0] address;
     bit [63:0] footprint;
@@ -49,14 +48,12 @@ class tb_attach_limit_test extends tb_test;
     int write_lines[$];
     bit [63:0] write_strobes[$];
 
-    phase($sformatf(
-          "round in set %0d, tag %0d, demanded line %0d%s",
-          set,
-          tag,
-          demanded,
-          full_set ? ", full set" : ""
-          ));
-    if (full_set) prefill(tag, set);
+    phase($sformatf("round in set %0d, tag %0d, demanded line %0d", set, tag, demanded));
+
+    // Keep the placement in flight: it evicts a dirty resident while every victim group
+    // waits for a held far B
+    prefill(tag, set);
+    fill_victim_groups(32, first);
     first_trace = env.sb.trace_log.size();
 
     // Footprint lines other than the demanded one
@@ -105,7 +102,20 @@ class tb_attach_limit_test extends tb_test;
       void'(env.write(address, 8 + i % 3, env.fresh_hint(), rng.line(), write_strobes[i]));
     end
 
-    // Wait for the placement's trace
+    // Count the requests accepted while the placement waits for a victim group
+    wait_quiet(300);
+    in_flight = env.sb.entries.size() - miss - 1;
+    $display("[%0d] %s: %0d of %0d requests accepted and %0d placements traced with the far B held",
+             env.cycle, name, in_flight, reads + writes, miss_trace_cycle(tag, set, miss) >= 0);
+    check(miss_trace_cycle(tag, set, miss) < 0, "miss traced while every victim group is busy");
+    check(in_flight > int'(HOLD_ENTRIES) / 2, $sformatf(
+          "only %0d footprint requests accepted during the placement, the attach limit is %0d",
+          in_flight,
+          HOLD_ENTRIES / 2
+          ));
+
+    // Free the victim groups and wait for the placement's trace
+    env.far_mem.hold_writes = 1'b0;
     start = env.cycle;
     trace_cycle = -1;
     while (trace_cycle < 0 && env.cycle - start < 3000) begin
@@ -113,19 +123,8 @@ class tb_attach_limit_test extends tb_test;
       trace_cycle = miss_trace_cycle(tag, set, miss);
     end
     check(trace_cycle >= 0, $sformatf("no super-block miss traced for tag %0d set %0d", tag, set));
-
-    // Count the requests accepted while the placement was in flight
-    in_flight = 0;
-    for (int i = miss + 1; i < env.sb.entries.size(); i++)
-      if (env.sb.entries[i].accept_cycle < trace_cycle) in_flight++;
-    $display("[%0d] %s: miss accepted at %0d, traced at %0d, %0d of %0d requests in between",
-             env.cycle, name, env.sb.entries[miss].accept_cycle, trace_cycle, in_flight,
-             reads + writes);
-    check(in_flight > int'(HOLD_ENTRIES) / 2, $sformatf(
-          "only %0d footprint requests accepted during the placement, the attach limit is %0d",
-          in_flight,
-          HOLD_ENTRIES / 2
-          ));
+    $display("[%0d] %s: miss accepted at %0d, traced at %0d", env.cycle, name,
+             env.sb.entries[miss].accept_cycle, trace_cycle);
 
     // Keep the demanded read held while the rest is accepted and the other fills arrive
     env.wait_accepted(miss + 1 + reads + writes);
@@ -149,9 +148,9 @@ class tb_attach_limit_test extends tb_test;
   task body();
     if (!needs_default_lines()) return;
     env.set_default_fp(lines(0, 31));
-    round(3, 12, 0, 1'b0);
+    round(3, 12, 0, 1'b1);
     round(5, 13, 9, 1'b0);
-    round(7, 14, 40, 1'b1);
+    round(7, 14, 40, 1'b0);
     env.drain();
   endtask
 
