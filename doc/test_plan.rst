@@ -861,13 +861,37 @@ Each counterexample of the Murphi models is written up as a test case in
      - ``bm_overlap``, ``decision_overlap``
    * - ``murphi_pipe_decision_update_reserved``
      - Pipeline 10
-     - None directed, ``decision_overlap`` reaches it by chance
+     - ``pipe_decision_update_reserved``, and ``decision_overlap`` by chance
    * - ``murphi_pipe_decision_after_s4``
      - Pipeline 11
      - ``dec_stage4``, which fails on mutant m35 through the trace order
    * - ``murphi_pipe_decision_placement_exclusive``
      - Pipeline 12
-     - ``decision_overlap``, ``placement_overlap``
+     - ``placement_block_miss``, ``decision_overlap``, ``placement_overlap``
+   * - ``murphi_pipe_set_held_to_handoff``
+     - Pipeline 13
+     - ``pipe_set_held_to_handoff``
+   * - ``murphi_pipe_mshr_order``
+     - Pipeline 14
+     - ``pipe_mshr_order``
+   * - ``murphi_pipe_lookup_history_set``
+     - Pipeline 15
+     - ``pipe_lookup_history_set``
+   * - ``murphi_pipe_lookup_reserved_victim``
+     - Pipeline 16
+     - ``pipe_lookup_reserved_victim``
+   * - ``murphi_pipe_attacher_merged_at_handoff``
+     - Pipeline 17
+     - ``pipe_attacher_merged_at_handoff``
+   * - ``murphi_pipe_attach_limit_shared``
+     - Pipeline 18
+     - ``pipe_attach_limit_shared``
+   * - ``murphi_pipe_placement_after_s4``
+     - Pipeline 19
+     - ``pipe_placement_after_s4``
+   * - ``murphi_pipe_attacher_after_retire``
+     - Pipeline 0 (attacher after retirement)
+     - ``pipe_attacher_after_retire``
    * - ``murphi_pipe_lookup_reused_mshr``
      - Pipeline 0 (finding)
      - ``m5_reuse``, which fails on mutant m36 through an assertion

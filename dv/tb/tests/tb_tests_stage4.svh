@@ -248,30 +248,32 @@ class tb_dec_stage4_test extends tb_stage4_test;
     super.new(name, env);
   endfunction
 
-  // Find the last position that reaches stage 3 behind stalled reads. A super-block miss
-  // allocates its MSHR in stage 3, so its trace shows that it got there.
+  // Find the most stalled reads behind which a block miss is still decided before the
+  // release. A block miss leaves stage 3 only once stage 4 is empty or moving on, so with
+  // one read more the last read waits in stage 4.
   task measure_room(int depth, output int room);
     int set;
     int trace_from;
     longint release_cycle;
+    longint taken;
     room = -1;
+    for (int ahead = depth - 8; ahead <= depth - 2; ahead++) send_read(461, 40 + ahead, 0, 5);
+    env.drain();
     for (int ahead = depth - 8; ahead <= depth - 2; ahead++) begin
       set = 40 + ahead;
       env.near_mem.ar_ready_percent = 0;
       trace_from = ssb.traced.size();
       for (int q = 0; q < ahead; q++) push_read(queue_tag, queue_set, 0, 10);
-      push_read(461, set, 0, 5);
+      push_read(461, set, 1, 5);
       env.wait_cycles(60);
       release_cycle = env.cycle;
       env.near_mem.ar_ready_percent = 100;
       env.wait_idle();
-      for (int i = trace_from; i < ssb.traced.size(); i++)
-      if (ssb.traced[i].kind == TRACE_SB_MISS && int'(ssb.traced[i].set) == set &&
-          ssb.traced_cycle[i] < release_cycle)
-        room = ahead;
+      taken = block_miss_cycle(set, trace_from);
+      if (taken >= 0 && taken < release_cycle) room = ahead;
     end
-    $display("[%0d] a miss behind %0d stalled reads still reaches stage 3", env.cycle, room);
-    check(room > 1, "no super-block miss reached stage 3 behind stalled reads");
+    $display("[%0d] a block miss behind %0d stalled reads is still decided", env.cycle, room);
+    check(room > 1, "no block miss decided behind stalled reads");
   endtask
 
   // A block miss right behind a read hit of its set that waits in stage 4
@@ -306,7 +308,7 @@ class tb_dec_stage4_test extends tb_stage4_test;
     for (int k = 0; k < rounds; k++) begin
       set   = 2 + k;
       line  = 3 + k % 5;
-      ahead = room - 2 + k / 5;
+      ahead = room - 1 + k / 5;
       phase($sformatf(
             "round %0d: read of line %0d behind %0d reads, block miss on line 2 of set %0d",
             k,
@@ -335,7 +337,7 @@ class tb_dec_stage4_test extends tb_stage4_test;
                k, taken_cycle, release_cycle);
 
       // Check that the block miss waited in stage 3 while the hit was in stage 4 or behind
-      if (ahead >= room - 1) begin
+      if (ahead >= room) begin
         held++;
         check(taken_cycle > release_cycle, $sformatf(
               "block miss in set %0d decided at %0d while an older read of its set waited for the near port",
