@@ -256,6 +256,18 @@ of the paths that end in it.
   trace. With the condition taken out (mutant m35) it fails because a block miss is
   traced while an older read of its set still waits in stage 4 for the near port. No
   wrong data or response order was seen in that run.
+- The pipeline model tests (`pipe_attach_limit_shared` to `pipe_decision_update_reserved`)
+  build the order of each counterexample with held far reads, held far B, busy MSHRs or
+  a stalled near AR channel, but the stage of a request is not visible at the ports.
+  Where a request must wait in stage 3 or 4, the test sweeps the number of stalled reads
+  ahead of it and does not confirm which round reached the order. On the design that
+  takes one structural decision at a time, the second decision waits in stage 3, so the
+  attach and hand-off orders that the tests aim at do not arise there and the tests pass
+  on the model comparison alone. `pipe_attach_limit_shared` checks the shared attach
+  limit only through the deadlock that a per-placement limit would cause, which the
+  watchdog reports. `pipe_placement_after_s4` runs only on builds with 16 tags and 64-line
+  super-blocks, because the hit makes its resident the most recent one, and only a
+  `MAX_AVG` run of four residents with high ranks around it can then evict it.
 - Structural decisions are taken one at a time. A block miss, maintenance step or repair
   step leaves stage 3 and holds only its set, but the placement entry and the decision
   entry are never busy together, so a second structural decision waits in stage 3, and
