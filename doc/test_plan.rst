@@ -14,13 +14,16 @@ Top-level testbench
 The testbench (``dv/tb``) drives the upstream AXI4 and APB4 ports with bus-functional
 models and answers the near and far ports with memory models that have their own
 latency, jitter, ready patterns and error injection. A test can also hold the R of
-chosen lines in a memory model until it releases them, which fixes the order of a
-response against later decisions on every seed. The default near latency is 40
-cycles and the default far latency is 150 cycles. The near memory model accepts 64
-outstanding reads and 64 outstanding writes, and the far memory model 160 of each. The
-requirements give the far side 160 outstanding line reads and no separate write limit, and
-a stream of misses over dirty victims writes as many lines as it reads. Every accepted entry is passed to the
-reference model over DPI in acceptance order. At the end of a test the slice is drained,
+chosen lines in a memory model until it releases them, or hold every B of the far
+memory, which fixes the order of a response against later decisions on every seed. An
+armed far read error can be limited to the oldest outstanding read of its line, so that
+it fails the read that the model expects when two reads of one line are outstanding.
+The default near latency is 40 cycles and the default far latency is 150 cycles. The
+near memory model accepts 64 outstanding reads and 64 outstanding writes, and the far
+memory model 160 of each. The requirements give the far side 160 outstanding line reads
+and no separate write limit, and a stream of misses over dirty victims writes as many
+lines as it reads. Every accepted entry is passed to the reference model over DPI in
+acceptance order. At the end of a test the slice is drained,
 and the testbench compares every response and its data, the decision trace, the far
 write-backs, the tag dump, the counters and the error status with the model. The tag
 dump is compared only in runs without injected errors.
@@ -29,7 +32,9 @@ The reference model also predicts far read errors. A test arms an error on a lin
 far memory model and in the reference model together, and the next far read of that line
 that a decision makes then fails in both. The model answers SLVERR to every request to
 the failed line until a full write to it or the repair step, changes no data on a partial
-write to it, and applies the repair when the slice traces a step of kind 6. The repair
+write to it, and applies the repair when the slice traces a step of kind 6. Each miss with
+a failed far read owes its own step, also a block miss on a residency whose earlier miss
+still owes one, and a traced step takes the oldest step owed to its super-block. The repair
 evicts the super-block with no predictor update and nothing added to ``LINES_USED`` or
 ``LINES_UNUSED``. The repair and every earlier eviction write back the dirty lines except
 a failed line that no full write has replaced, and a failed line that a later miss fetched
@@ -456,15 +461,16 @@ are made in addition. Unless noted, they run on the default build.
      - Passes
    * - ``attach_limit``
      - Three read misses with a 32-line default footprint, demanding line 0, line 9 and
-       line 40 (the last in a set already filled with dirty residents). The far read of the
+       line 40, each in a set filled with dirty residents while every victim group waits
+       for a held far B, so that the placement stays in flight. The far read of the
        demanded line is held, and 24 reads over 16 other footprint lines and 8 full and
        partial writes (three to one line) are queued right behind the miss. More than
-       ``HOLD_ENTRIES`` / 2 of them must be accepted before the miss is traced, and the
-       demanded read must stay unanswered for 400 cycles after the last one is accepted.
-       The read is then released, and every response is compared with the model. Runs
-       on the default build and on 64 sets with 16 tags.
-     - Passes. In every round on both builds, 19 of the 32 requests are accepted before
-       the miss is traced.
+       ``HOLD_ENTRIES`` / 2 of them must be accepted and the miss must not be traced while
+       the far B are held. Once they are released, the demanded read must stay unanswered
+       for 400 cycles after the last request is accepted. The read is then released, and
+       every response is compared with the model. Runs on the default build and on 64 sets
+       with 16 tags.
+     - Passes
 
 Overlap tests
 -------------
@@ -516,6 +522,190 @@ in addition.
        resident, and requests to the decision's own set and to other sets must both be
        accepted right behind decisions. Runs on the geometries of ``placement_overlap``,
        two seeds each.
+     - Passes
+
+In-flight decision tests
+========================
+
+These tests put two super-block placements and a block miss in flight together. The
+decisions are held with the memory model on every seed, so that they overlap whatever
+the latency of the decision path. Every run is compared with the model like every other
+run, tag dump after drain included, and the checks below are made in addition. They
+pass on the design that takes one structural decision at a time and check the same
+ordering rules on a design that overlaps them.
+
+Most of the tests hold the hand-off of a decision with a full hold queue. A read miss
+whose 16 far reads are held is followed by 16 partial writes to its lines 1 to 15 and then
+16 reads of the same lines, 33 requests in all. Reads of a fetched line with no write
+ahead of them wait outside the hold queue, so only the writes and the reads behind them
+fill it. None of the 33 requests may be answered while the fill is held. The decisions
+behind them are released together when the test releases the fill. On the current design
+no decision behind the filler is traced before the release. ``two_placements``,
+``handoff_full`` and ``reset_inflight`` print how many were, and ``two_placements``,
+``placement_block_miss`` and ``handoff_full`` print when each decision was traced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``two_placements``
+     - Eight rounds of two super-block misses ``A`` and ``B`` in different sets, accepted
+       back to back behind a full hold queue, with reads, full and partial writes to
+       their footprint lines and reads after the writes. One of the two evicts a row of
+       dirty residents, the sets of ``A`` and ``B`` share a tag bank in half the rounds,
+       and ``A`` is a full write in a quarter. The fills of both are held. The two misses
+       must take consecutive orders and be traced as super-block misses in their sets.
+       When the fill of ``B`` alone is released, every request of ``B`` must complete
+       while the first four reads of ``A`` stay open. Runs on the default build and on 64
+       sets.
+     - Passes
+   * - ``placement_block_miss``
+     - Eight rounds of a super-block miss in set ``x`` and a block miss in set ``z``,
+       each first in turn, behind a full hold queue. The block miss is a read or a partial
+       write of line 8 of a 15-line resident with dirty lines above it, and it grows the
+       resident or relocates a 4-line neighbor. Reads and writes to another resident of
+       ``x``, to the placement's lines and to lines of ``z`` above and at line 8 are queued
+       behind. When the far read of line 8 is released, every request to ``z`` must
+       complete while the placement's fill is still held. Runs on the default build and on
+       64 sets with 16 tags.
+     - Passes
+   * - ``handoff_full``
+     - A placement with dirty victims, a block miss and a placement of another set back to
+       back, then hits to eight other sets and requests to the three sets, each time with
+       one receiver full: the hold queue (filler as above), the victim groups (16 dirty
+       evictions with every far B held, at least 16 far writes must be waiting) and the
+       MSHRs (16 one-line misses with their far reads held, released youngest first). The
+       three decisions must take consecutive orders and trace their kinds and sets. Runs
+       on the default build and on 64 sets.
+     - Passes
+   * - ``threshold_older_placement``
+     - With ``T1`` = 1 and ``T2`` = 2, misses ``A`` and ``B`` in two sets under one key
+       behind a full hold queue, then a read or full write of line 5 of ``A`` that crosses
+       ``T2``, right behind ``B`` or one hit later, and a miss ``D`` under the key right
+       behind the crossing. ``B`` must hold only line 0, ``D`` lines 0 and 5, and a miss
+       under the key after drain only line 0, read from the tag dump. The tag dump must
+       show ``A`` at level 2 and ``B`` and ``D`` at level 1. Four instances, on the default
+       build and on 64 sets with 16 tags.
+     - Passes
+   * - ``reset_inflight``
+     - Two placements and a block miss behind a full hold queue with their fills held, and
+       a reset of 1 to 8 cycles after 0 to 40 more cycles. A read queued during the reset
+       must be the first entry and be accepted within ``SETS``/8 + 522 cycles, and no
+       response may come for a request accepted before the reset. The same decisions then
+       run on the fresh slice and are released, followed by 1,000 random requests over
+       their sets. Three runs, from random initial state (Verilator seeds 31 to 33).
+     - Passes
+   * - ``overlap_random``
+     - ``decision_overlap`` traffic (2,400 requests over four sets, two of them in one tag
+       bank, markers and a flush or invalidate walk in each of four phases) with random
+       ready on every near and far channel, upstream R and B backpressure and AW and W
+       skew. Four of the ``TAGS`` + 4 super-blocks are only read. In the last two phases,
+       far read errors are armed on lines of read-only super-blocks that are not resident
+       on a drained slice, four per phase, and lines that the traffic did not fetch are
+       read at the end of the phase. Every armed error must be given and repaired, every
+       decision kind must be traced and requests must follow decisions in their own set
+       and in others. The tag dump is compared after the first two phases only. Runs on the
+       eight geometries of ``random``.
+     - Passes
+   * - ``bm_stream``
+     - A 4-line resident in each of the first 512 sets (all sets on smaller builds), then
+       two block misses per set by reads and two by full writes, each stream sent at once.
+       Every decision must be traced as a growth, and the rate of each stream is printed
+       as block misses per 100 cycles, from the first to the last trace. The only bound is
+       one block miss per 100 cycles, which catches a stall. Runs on the default build and
+       on 64 sets with 16 tags.
+     - Passes. Before the decisions overlap, seed 1 on the default build gives 9.67 block
+       misses per 100 cycles by reads, where the 16 MSHRs wait for the far reads, and 25.00
+       by full writes, one decision every 4 cycles (``make test``).
+
+Pipeline model tests
+--------------------
+
+Each of these tests replays one counterexample of the pipeline Murphi model (files
+``dv/tests/cases/murphi_pipe_*.txt``, whose last line names the test). The model finds
+the order, and the test builds the layout and the stalls that give it on the slice with
+held far reads, held far B, a stalled near AR channel or busy MSHRs. Every run is
+compared with the model like every other run, tag dump after drain included, and the
+checks below are made in addition. The hold of every far B keeps a placement with dirty
+victims waiting for a victim group, so that it stays in flight as long as the test needs.
+Where a test stalls the near AR channel, it first counts the reads that the slice takes
+with the channel stalled and then sweeps the number of stalled reads ahead of its own
+requests across that depth, so that one round puts the hit in stage 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``pipe_attach_limit_shared``
+     - Two placements in sets with dirty rows, both waiting for a victim group, then 32
+       reads of their footprint lines 1 to 15, alternating, with both fills held. No read
+       may be answered while the fills are held. Once the far B and then the fills are
+       released, every read must be answered within 5,000 cycles. Default build and 64 sets.
+     - Passes
+   * - ``pipe_attacher_after_retire``
+     - With ``T1`` = 1 and ``T2`` = 2, 15 MSHRs busy and every victim group waiting for a
+       B, a placement ``P`` with dirty victims, a block miss of another set, 2 to 4 hits
+       that cross ``T2`` and fill the update queue, and a read of line 1 of ``P`` that
+       crosses ``T2`` too. The block miss can only take the MSHR of ``P`` after it retires,
+       and its far read is held. Once the far B are released, the attached read must be
+       answered within 4,000 cycles while the block miss is still open. Three rounds,
+       default build and 64 sets.
+     - Passes
+   * - ``pipe_attacher_merged_at_handoff``
+     - A miss, a hit of another set and a full write of line 1 of the miss's super-block,
+       behind 5 to 11 near reads stalled for 200 cycles, with the write sent before or
+       after the hit. The tag dump must hold the write's line dirty, and after other tags
+       evict the super-block, a read of line 1 must return the written data in the slice
+       and in the model. Fourteen rounds, default build and 64 sets with 16 tags.
+     - Passes
+   * - ``pipe_lookup_history_set``
+     - With ``T1`` = 1 and ``T2`` = 2, keys ``K2`` to ``K5`` of one history set written
+       after ``K1``, so that ``K2`` is its oldest way. With every MSHR busy, a block miss
+       of another set, a hit of the resident under ``K1`` that crosses ``T2``, 0 to 2 hits,
+       and a miss under ``K2``. The miss must fetch the default footprint (lines 0 to 15).
+       Three instances, default build and 64 sets.
+     - Passes
+   * - ``pipe_lookup_reserved_victim``
+     - With ``T1`` = 1, ``V`` is the oldest resident of a full row and ``KM`` the oldest
+       way of the history set of ``V``'s key. A miss that evicts ``V``, 0 to 3 hits and a
+       miss under ``KM``. The first miss must evict ``V``, and the second must fetch the
+       default footprint. Four instances, default build, 64 sets with 16 tags and 128
+       sets with 32-line super-blocks.
+     - Passes
+   * - ``pipe_mshr_order``
+     - A block miss and, 0 to 4 cycles later, a miss of another set whose fill is held,
+       with 15 MSHRs busy. The block miss must be answered within 1,000 cycles while the
+       miss waits. Four instances, default build and 64 sets.
+     - Passes
+   * - ``pipe_placement_after_s4``
+     - Under ``MAX_AVG``, sixteen 16-line residents whose ranks make the run of the four
+       first ones, which holds ``R``, score highest. A hit of dirty line 1 of ``R`` and a
+       64-line miss behind 7 to 14 near reads stalled for 300 cycles. The miss must evict
+       the four residents, and the hit must return ``R``'s data. The test prints how many
+       misses were traced after the near reads were released. Eight rounds, on 64 and 512
+       sets with 16 tags, because with 8 tags no run that holds the most recent resident
+       can win.
+     - Passes. On the design with one structural decision at a time, 5 of 8 misses are
+       traced after the release.
+   * - ``pipe_set_held_to_handoff``
+     - ``R`` is the oldest resident of a full row. A miss of ``S`` that evicts ``R``, then
+       reads of lines 0 and 1 of ``R`` 2 to 7 cycles after it, and in four more instances
+       4 to 12 cycles after it with an older placement that waits for a victim group. The
+       miss must evict ``R``, and the read of line 0 must be traced as a super-block miss.
+       Default build and 64 sets with 16 tags.
+     - Passes
+   * - ``pipe_decision_update_reserved``
+     - With ``T1`` = 3, ``R`` and ``D`` allocated under one key with two used lines each.
+       A block miss of line 9 of ``R`` and a hit of line 3 of ``D`` right behind it or 1 to
+       2 hits later, both crossing ``T1``, in one instance with every MSHR busy, where the
+       hit must be answered while the block miss waits. A later miss under the key must
+       fetch lines 0, 2 and 3. Four instances, default build and 64 sets with 16 tags.
      - Passes
 
 Unit tests
@@ -676,13 +866,37 @@ Each counterexample of the Murphi models is written up as a test case in
      - ``bm_overlap``, ``decision_overlap``
    * - ``murphi_pipe_decision_update_reserved``
      - Pipeline 10
-     - None directed, ``decision_overlap`` reaches it by chance
+     - ``pipe_decision_update_reserved``, and ``decision_overlap`` by chance
    * - ``murphi_pipe_decision_after_s4``
      - Pipeline 11
      - ``dec_stage4``, which fails on mutant m35 through the trace order
    * - ``murphi_pipe_decision_placement_exclusive``
      - Pipeline 12
-     - ``decision_overlap``, ``placement_overlap``
+     - ``placement_block_miss``, ``decision_overlap``, ``placement_overlap``
+   * - ``murphi_pipe_set_held_to_handoff``
+     - Pipeline 13
+     - ``pipe_set_held_to_handoff``
+   * - ``murphi_pipe_mshr_order``
+     - Pipeline 14
+     - ``pipe_mshr_order``
+   * - ``murphi_pipe_lookup_history_set``
+     - Pipeline 15
+     - ``pipe_lookup_history_set``
+   * - ``murphi_pipe_lookup_reserved_victim``
+     - Pipeline 16
+     - ``pipe_lookup_reserved_victim``
+   * - ``murphi_pipe_attacher_merged_at_handoff``
+     - Pipeline 17
+     - ``pipe_attacher_merged_at_handoff``
+   * - ``murphi_pipe_attach_limit_shared``
+     - Pipeline 18
+     - ``pipe_attach_limit_shared``
+   * - ``murphi_pipe_placement_after_s4``
+     - Pipeline 19
+     - ``pipe_placement_after_s4``
+   * - ``murphi_pipe_attacher_after_retire``
+     - Pipeline 0 (attacher after retirement)
+     - ``pipe_attacher_after_retire``
    * - ``murphi_pipe_lookup_reused_mshr``
      - Pipeline 0 (finding)
      - ``m5_reuse``, which fails on mutant m36 through an assertion
