@@ -69,7 +69,8 @@ Units
      - Reads and writes the banked tag SRAM in four stages with a same-set bypass.
        Classifies, computes slots, updates line states, ranks and the predictor, and
        dispatches hits, held requests and structural decisions. Allocates super-block
-       misses in stage 3 and leaves their placement to ``plc_tag_place``. Holds the
+       misses in stage 3 and leaves their placement to two ``plc_tag_place`` entries,
+       beside one ``plc_tag_decide`` entry for the other structural decisions. Holds the
        decision configuration, which markers update as they pass, and emits the trace.
    * - Victim selector
      - ``plc_victim_sel``
@@ -93,7 +94,8 @@ Units
    * - Hold queue
      - ``plc_hold_queue``
      - 32 requests waiting for their line. Releases one per cycle, oldest first, among
-       those whose line is in place or whose MSHR has raised ``op_ready``.
+       those whose line is in place or whose MSHR has raised ``op_ready``. Adds the start
+       slot of the MSHR to the slot of an attached request when it releases it.
    * - Set chain
      - ``plc_set_chain``
      - Orders the MSHRs and victim groups of each set by age.
@@ -137,21 +139,22 @@ below are the ones the units rely on.
 #. The tag pipeline applies the effect of every entry on tags, line states, ranks and the
    predictor in acceptance order and never reorders two entries.
 #. A super-block miss is decided in two steps, described under Super-block miss
-   placement. Stage 3 allocates its MSHR in the miss's own cycle, and the placement
-   finishes off the pipeline. A block miss, maintenance step or repair step leaves stage 3
-   for the decision entry, described under One-step decisions, and holds only its own
-   set until its new layout is written. A stall for a resource (MSHR, placement or
-   decision entry, update record, victim group, hold queue or near queue) stalls the
-   whole pipeline. Hits never stall it.
-#. A request to a set whose layout is still to be written waits in stage 2, and the
-   pipeline behind it waits too. The stage 3 CAM lookup of a younger request therefore
-   comes at least one cycle after the MSHR allocation of an older decision and always
-   sees the new entry.
+   placement. Stage 3 allocates its MSHR in the miss's own cycle, and a placement entry
+   finishes the layout off the pipeline. A block miss, maintenance step or repair step
+   leaves stage 3 for the decision entry, described under One-step decisions. Up to two
+   placements and one decision are in flight at once, each on its own set, and they hand
+   off in decision order (Structural decisions in flight). A stall for a resource (MSHR,
+   placement or decision entry, update record, victim group, hold queue or near queue)
+   stalls the whole pipeline. Hits never stall it.
+#. A request to a set that an entry in flight holds waits in stage 2, and the pipeline
+   behind it waits too. The only exception is a request that attaches to a placement.
+   The stage 3 CAM lookup of a younger request therefore comes at least one cycle after
+   the MSHR allocation of an older decision of its set and always sees the new entry.
 #. A decision hands at most one MSHR allocation, one victim group and one hold insert.
-   The three hand-offs are raised together, and only when every receiver is ready, so a
-   hand-off is never raised and then withdrawn. Every block miss takes a new MSHR
-   chained behind the older operations of its set. The miss engine never merges a block
-   miss into an older MSHR.
+   The hand-offs of one decision are raised together, and only when every receiver is
+   ready, so a hand-off is never raised and then withdrawn. Every block miss takes a new
+   MSHR chained behind the older operations of its set. The miss engine never merges a
+   block miss into an older MSHR.
 #. A request is held when its line is pending in a live CAM entry, and it is tagged with
    the youngest MSHR that moves the line. The demanded request of a miss is held on its
    own new MSHR. A CAM entry lives until its MSHR retires, and an MSHR retires only after
@@ -210,35 +213,116 @@ below are the ones the units rely on.
    for the upstream RREADY.
 #. A write is acknowledged when its near write returns its B.
 
+Structural decisions in flight
+==============================
+
+The tag pipeline has two placement entries (``plc_tag_place``) and one decision entry
+(``plc_tag_decide``). Stage 3 starts a super-block miss in a free placement entry and a
+block miss, maintenance step or repair step in the decision entry. An entry holds the
+set of its request from its start until its hand-off, and it holds no other set. A
+request to a held set waits in stage 2, so no two entries are ever busy on one set, and
+a stage 3 request that starts an entry is always of a set that no entry holds. Requests
+to other sets pass, hits included.
+
+Hand-off order
+--------------
+
+Every entry takes a place in a three-deep order queue when it starts, in stage 3 order.
+Only the entry at the head of the queue may hand off, and it leaves the queue in its
+hand-off cycle, so the next entry can hand off one cycle later. The hand-off is one
+cycle in which the entry does all of the following:
+
+* writes its layout into the tag bank,
+* hands its victim group and its held request,
+* sends the placement message, which enters a deferred MSHR and its group into the set
+  chain, or allocates the MSHR of a block miss,
+* fills the update record of a one-step decision,
+* emits the trace and the counter events, and frees a repair record or ends a
+  maintenance walk.
+
+The hand-off waits until every receiver it needs is ready (MSHR, victim group, hold
+queue). Set chain entries, victim groups, hold inserts, traces and counter events are
+therefore in decision order. The update records are reserved at the start in stage 3
+order, so the predictor is also written in decision order, whenever a record is filled.
+
+MSHR allocations stay in decision order as well. A placement allocates its MSHR at its
+start, and a block miss allocates its MSHR at its hand-off. A super-block miss therefore
+waits in stage 3 while the decision entry holds a block miss that has not handed off.
+Maintenance and repair steps take no MSHR and never hold a miss back. A block miss that
+starts behind two placements is allocated after both of them, because it hands off after
+them.
+
+The head waits only for receivers that older, already handed operations free. A younger
+entry holds no victim group, no MSHR that the head needs (a block miss behind a
+placement in flight stops later misses in stage 3) and at most the hold queue entries of
+the requests attached to it, which the attach limit bounds (Super-block miss
+placement). The head therefore always hands off in the end, and a younger entry never
+waits on a resource held by a still younger one.
+
+Shared ports
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Sharing
+   * - Tag bank write
+     - The head entry at its hand-off, ahead of a hit in stage 3. The hit waits one cycle
+       when both write one bank.
+   * - Bank read refusal
+     - Counts the hit in stage 3 and the head entry, because only the head can write in
+       that cycle.
+   * - Hold output
+     - A held request in stage 4 first, then the head entry. While the head entry waits
+       only for the hold output that stage 4 has, hits and attached requests stay in
+       stage 3, so stage 4 empties and the head entry goes next.
+   * - MSHR allocation
+     - A super-block miss in stage 3, or the block miss at the head. Both are never
+       possible in one cycle, because the miss waits for that block miss.
+   * - Victim selector
+     - One placement start per cycle. Answers return in request order after
+       ``VSEL_LATENCY`` cycles and go to the oldest placement waiting for one.
+   * - Update record fill
+     - Two ports: the placement whose layout was built in the previous cycle, and the
+       decision at its hand-off.
+
+Reset clears every entry, the order queue and the queue of victim selector answers, so
+no hand-off is left half made.
+
 Super-block miss placement
 ==========================
 
-Stage 3 allocates a super-block miss in the miss's own cycle, and the placement unit
-(``plc_tag_place``) finishes it off the main path. The allocation takes an MSHR, a
+Stage 3 allocates a super-block miss in the miss's own cycle, and a placement entry
+(``plc_tag_place``) finishes it off the main path. The allocation takes an MSHR, a free
 placement entry and a record in the predictor update queue. The MSHR receives the set,
 tag, demanded line, footprint and fetch vector, so its far reads start at once. They
 need line addresses and far read buffer entries, but not slots. The miss engine keeps
-``go`` low for the MSHR until the placement sends its start slot, so no near operation of
-the MSHR starts earlier. A fill that returns before the placement is parked with its
-offset from the start slot, and the start is added when the fill is taken.
+``go`` low for the MSHR until the placement message brings the start slot, so no near
+operation of the MSHR starts earlier. A fill that returns before the placement message
+is parked with its offset from the start slot, and the start is added when the fill is
+taken.
 
-The footprint comes from a predictor lookup made when the miss moves from stage 2 to
-stage 3, and the result is used in its arrival cycle, one cycle after the miss reaches
-stage 3. That early lookup is made only when every older update has reached the
-predictor and stage 3 queues no update in the same cycle. Otherwise stage 3 makes the
-lookup once the update queue has drained. A placement in flight keeps the queue from
-draining until its record is filled and handed, so a younger lookup waits for it.
+The footprint comes from the predictor, or from the youngest update still queued in the
+tag pipeline. The lookup is made when the miss moves from stage 2 to stage 3 unless an
+older update that has not reached the predictor can still change its answer. This is
+the case when an older record, or the update that stage 3 queues in the same cycle, can
+hold a key of the same history set (``pred_index``). A filled record holds known keys.
+A reserved record can hold the key of its own request and the key of every resident of
+its set, because any of them can be an evicted victim or take an early update. If the
+youngest such update has exactly the key of the miss, the lookup needs no table. The
+result is a hit with that update's used lines, and the miss can allocate in its first
+stage 3 cycle. Otherwise the lookup waits in stage 3 until no such update is left
+outside the predictor. The rules of the predictor's own queue are under Footprint
+predictor.
 
 The placement asks the victim selector in the allocation cycle with the policy of that
 cycle, and it keeps the thresholds of that cycle. A marker that passes the placement
 therefore changes neither its victims nor its levels. When the result arrives, the
-unit builds the layout, the victim group, the held demanded request, the trace and the
-update batch, and it fills its update record in the next cycle. In one later cycle it
-writes the bank, hands the group and the held request, and sends the start slot to the
-miss engine. The miss engine enters the MSHR and the group into the set chain in that
-cycle, and no other decision of the set can come between the allocation and this point.
-The placement has the bank write port and the hold output ahead of stages 3 and 4. One
-placement is in flight at a time.
+entry builds the layout, the victim group, the held demanded request, the trace and the
+update batch, and it fills its update record in the next cycle. It hands off when it is
+at the head of the order queue (Structural decisions in flight).
 
 .. list-table::
    :header-rows: 1
@@ -251,56 +335,70 @@ placement is in flight at a time.
    * - t + ``VSEL_LATENCY``
      - The victim selector answers, and the layout is built.
    * - t + ``VSEL_LATENCY`` + 1
-     - The update record is filled. The layout is written, at the earliest.
+     - The update record is filled. The entry hands off at the earliest.
+
+Attached requests
+-----------------
 
 While the placement is in flight, a younger read or write to the new super-block whose
 line is in the footprint attaches to it, unless it asks for the demanded line. It
 passes stages 2 and 3, finds the new MSHR in the hazard CAM and goes to the hold output
-like any held hit. Its line state change and its early update are applied to a copy of
-the new entry (``plc_tag_attach``), which the placement merges into the layout it
-writes. The early update is queued behind the placement's record, so the table is still
-written in acceptance order. An attached request that reaches stage 4 before the start
-slot is known waits there for it, and the placement waits while an attached request is
-in stage 3.
+like any held hit. Each placement entry keeps a copy of its new tag entry
+(``plc_tag_attach``) to which the line state change and the early update of its attached
+requests are applied, and the entry merges the copy into the layout it writes. The early
+update is queued behind the placement's record, so the table is still written in
+acceptance order.
 
-Attached requests wait in the hold queue for an MSHR whose placement still needs a hold
-queue entry of its own. At most ``HOLD_ENTRIES`` / 2 requests therefore attach to one
-placement, and later ones wait in stage 2. The other entries hold requests of older
-operations, which drain without the placement, so its demanded request always finds
-room.
+An attached request never holds back the hand-off. An attached request that is in stage
+3 during the hand-off has its line state and level merged into the layout written,
+whether it leaves stage 3 in that cycle or later. Its own copy update and early update
+then follow when it leaves stage 3, and they change nothing in the bank because the
+written layout already contains them.
+
+An attached request does not wait for the start slot either. Stage 4 sends it to the
+hold output with the line's offset from the start slot and the ``rel`` flag set. An
+attached read is answered from the far read buffer and never needs the slot. A request
+that goes to the hold queue gets the start of its MSHR added when it is released. A
+request held on an MSHR can only be released after that MSHR has received its placement
+message, so the start is known by then.
+
+Requests held on an MSHR whose placement is still in flight stay in the hold queue
+until the placement hands off, and the head placement needs one hold queue entry of its
+own. At most ``HOLD_ENTRIES`` / 2 requests (16) are therefore attached to all placements
+in flight together, and a request that would pass that count waits in stage 2. The
+other entries hold requests of handed operations, which drain without any entry in
+flight, so the demanded request of the head always finds room.
 
 Every other request to the set waits in stage 2 until the layout is written, and then
-takes it through the forward. Requests to other sets pass.
+takes it through the forward.
 
 One-step decisions
 ==================
 
-Block misses, maintenance steps and repair steps are decided in one step by
-``plc_tag_decide``. The request leaves stage 3 for the decision entry once no
-placement or older decision is in flight and stage 4 is empty or moving on. At that
-point it takes its order number, captures the thresholds, and reserves its predictor
-update record. The decision then asks the block-miss selector (3 cycles) or builds the
-maintenance or repair layout (1 cycle), and hands the MSHR, the victim group and the held
-request together when every receiver is ready. In that cycle it writes the tag bank,
-fills its update record and emits the trace, and the next decision can leave stage 3 in
-the same cycle.
+Block misses, maintenance steps and repair steps are decided in one step by the decision
+entry (``plc_tag_decide``). The request leaves stage 3 for the entry once the entry is
+free or hands off in the same cycle, an update record is free, and stage 4 is empty or
+moving on. Placements in flight do not hold it back. At that point it takes its order
+number and its place in the order queue, captures the thresholds and reserves its
+predictor update record. The decision then asks the block-miss selector (3 cycles) or
+builds the maintenance or repair layout (1 cycle). It hands the MSHR, the victim group
+and the held request together at the head of the order queue, when every receiver is
+ready. In that cycle it writes the tag bank, fills its update record and emits the
+trace, and the next decision can leave stage 3 in the same cycle.
 
 While the decision is in flight its set is held like a placement's. A younger request
 to the set waits in stage 2 and takes the new layout through the forward, and requests
 to other sets pass, hits included. The stage 4 condition keeps an older hit's near
-access to the set ahead of the decision's near operations. A hit waits one cycle when
-the decision writes the hit's bank, and it stays out of stage 4 while the decision waits
-for the hold output that stage 4 has.
+access to the set ahead of the decision's near operations.
 
-The placement entry and the decision entry are never busy together. A super-block miss
-waits in stage 3 while a decision is in flight, and a decision waits while a placement
-is, so MSHR allocations, set chain entries, hold inserts and traces stay in decision
-order. Two structural decisions in a row therefore still stop stage 3 for the second
-one until the first has handed its layout.
+A super-block miss that arrives in stage 3 behind a block miss waits until the block miss
+has handed off, because the block miss allocates its MSHR then. A stream of block misses
+over many sets is therefore decided at about one per selector round trip, and super-block
+misses between them start their placements as soon as the block miss ahead has handed
+off.
 
-The placement and the decision unit of these steps (``plc_tag_decide``) take the evicted
-residents in start order, their victim group fields and their line counts from one shared
-block (``plc_victim_list``).
+The placements and the decision entry take the evicted residents in start order, their
+victim group fields and their line counts from one shared block (``plc_victim_list``).
 
 Near port batching
 ===========
@@ -607,7 +705,7 @@ At most 64 near reads, 64 near writes and 160 far reads are outstanding.
 A tag write goes straight to its bank unless stage 1 reads that bank in the same cycle.
 It is then placed in the bank's two-entry write buffer, which forwards it to later reads.
 A read of a bank is refused while the buffered sets and the writes that can reach the
-bank in that cycle (a hit in stage 3 and the placement or decision in flight) add up to
+bank in that cycle (a hit in stage 3 and the entry at the head of the order queue) add up to
 two. Only such a write can meet the read, so requests still in stage 2 are not counted.
 A full buffer takes no reads and drains whenever the bank port is otherwise idle.
 Such a refusal costs one cycle and is rare on spread traffic.
@@ -644,9 +742,197 @@ later. It is never refused after the reset walk, and it takes the read port ahea
 head update, which starts one cycle later. The tag pipeline makes at most one lookup per
 decision, so updates lose at most one cycle per decision.
 
-A super-block miss issues its lookup once every older update has been handed to the
-predictor, which can be in the same cycle as the last of them (see Super-block miss
-placement). The lookup does not wait for those updates to be written. The queue entries
+A super-block miss issues its lookup once no older update that can hold a key of its
+history set is left in the tag pipeline's queue, which can be in the same cycle as the
+last of them is handed to the predictor (Super-block miss placement). Updates of other
+history sets change neither the row it reads nor its result, so the lookup does not wait
+for them, and it does not wait for any update to be written. The queue entries
+accepted up to and including the lookup's cycle are marked as older, and the result is
+formed from the row and the marked entries of the same history set. It is the result the
+lookup would have had if every marked update had been written first. An update leaves
+the queue in its read cycle, and none starts in the lookup's cycle, so every update that
+is not marked is already in the row the lookup reads, from the table or through the
+forward.
+
+The rule relies on every update making its key the most recent in its set. The lowest
+invalid way or the way of rank 3 takes a new key, so a set behaves as a recency stack of
+distinct keys, and a key is present exactly when fewer than four other keys are more
+recent than it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Result
+   * - A marked entry has the looked-up key
+     - The youngest such entry gives the footprint. The lookup hits when fewer than four
+       distinct other keys appear in younger marked entries of the set.
+   * - The row holds the key at rank ``r``, and no marked entry has it
+     - The row gives the footprint. The lookup hits when ``r``, plus the number of
+       distinct keys of marked entries that are not in a row way of rank below ``r``,
+       is less than four.
+   * - Neither
+     - Miss.
+
+The comparisons are between registers and the row that was read. Each of the eight queue
+entries is compared with the lookup's index and with every other entry's partial tag,
+and with the partial tags of the four ways. No RAM is searched, and a lookup writes
+nothing, so later updates find the same ranks as if no lookup had been made.
+
+Budgets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Figure
+     - Budget
+   * - Hit latency
+     - Near latency + 7 cycles against a target of + 8, using the hit path below. The
+       hit_stream test measures 46 cycles at a near latency of 40, one less than the
+       table. The difference comes from how the two count the handshake cycles and has
+       not been traced further.
+   * - Hit throughput
+     - Every stage of the hit path takes one line per cycle. Eight tag banks with write
+       buffers remove most read and write conflicts, which leaves margin over 0.9
+       responses per cycle. A read delayed by a full tag-bank write buffer takes one cycle more
+       than the hit path below, which can exceed the latency target under full hit load.
+   * - Predictor updates
+     - One per cycle, which needs the 1R1W history table, so the early updates of a hit
+       stream never stall stage 3. Under the hit_stream load the test measures a maximum
+       hit latency of 48 cycles at 0.993 responses per cycle in the default build, and 46
+       cycles at 1.000 in the 64-set builds.
+   * - Far read channel
+     - 160 reads over 150 cycles allow 1.07 lines per cycle. At 16-line footprints, 90%
+       busy needs one super-block miss every 17.8 cycles, with about 11 MSHRs busy. A
+       stream that also reads its footprint lines spends 16 pipeline cycles per
+       super-block, so the decision stall must stay below 1.8 cycles per miss. The miss
+       takes its footprint from the update of the last footprint read when both share a
+       key, and the attached reads pass stage 4 without the start slot, so neither costs
+       a stage 3 cycle. Over dirty victims a placement can wait for a victim group while
+       the next miss starts in the second placement entry.
+   * - Response buffer
+     - 256
+     - 512
+     - 1R1W, written by near R data first and by the attached-read copies
+     - Every accepted read
+     - Last R beat
+   * - Far read buffer
+     - 160
+     - 512
+     - 1R1W, read by the near scheduler first and by the attached-read copies
+     - Every far read, one at a time in MSHR order
+     - Fill written to the row and the unpin after the last attached read
+   * - Write-data buffer
+     - 32
+     - 512 + 64 strobes
+     - 1R1W
+     - Every accepted write
+     - B
+   * - Write-back buffer
+     - 192
+     - 512
+     - 1R1W
+     - Every dirty-line read-out
+     - Far B and the last forward copy
+   * - Move buffer
+     - 16
+     - 512
+     - 1R1W
+     - Every relocation or shift read
+     - Move written back
+   * - MSHRs
+     - 16
+     - Operation
+     - Flops
+     - Every structural decision with data to move
+     - Retirement
+   * - Hazard CAM
+     - 32
+     - Super-block and pending lines
+     - Flops
+     - Two per MSHR
+     - Retirement
+   * - Victim groups
+     - 16
+     - Up to ``TAGS`` victims
+     - Flops
+     - Every decision that evicts dirty lines
+     - Last far B
+   * - Attached-read links
+     - 256
+     - Previous read and a flag
+     - 1R1W
+     - Every attached read
+     - Its copy or SLVERR answer
+   * - Attached-read lists
+     - 16 x ``SB_LINES`` before the fill, 160 after it
+     - Last read, then next read to answer and error
+     - Flops
+     - First read attached to a line, then the fill
+     - Last read of the list answered
+   * - Hold queue
+     - 32
+     - Request
+     - Flops
+     - Every request on a pending line that is not attached
+     - Release
+   * - Repair records
+     - 16
+     - Super-block and failed lines
+     - Flops
+     - A finished MSHR with a failed far read
+     - Repair step decided
+
+At most 64 near reads, 64 near writes and 160 far reads are outstanding.
+
+A tag write goes straight to its bank unless stage 1 reads that bank in the same cycle.
+It is then placed in the bank's two-entry write buffer, which forwards it to later reads.
+A read of a bank is refused while the buffered sets and the writes that can reach the
+bank in that cycle (a hit in stage 3 and the entry at the head of the order queue) add up to
+two. Only such a write can meet the read, so requests still in stage 2 are not counted.
+A full buffer takes no reads and drains whenever the bank port is otherwise idle.
+Such a refusal costs one cycle and is rare on spread traffic.
+
+Footprint predictor
+===================
+
+The history table is a 1R1W SRAM of 512 rows, one per history set, each holding the four
+ways and their ranks. An update reads its row and, in the next cycle, merges it and writes
+it back. Because the read and the write use separate ports, a new update reads its row in
+the same cycle, and the predictor takes one update per cycle. Updates wait in an
+eight-entry queue and are written strictly in the order they arrive. The tag pipeline
+hands them to the predictor one per cycle from its own queue of four records
+(``plc_tag_updates``), each record with the victims of a decision first and its early
+update last. A super-block miss reserves its record at allocation, and the placement
+fills it. A one-step decision reserves its record when it leaves stage 3 and fills it
+when it hands its layout. The queue stops at a reserved record until it is filled, so updates decided
+after the allocation queue behind it without stalling stage 3.
+
+The table has two ports, where one would hold the bits, because a one-port table takes
+two cycles per update. When the hits of a stream cross a threshold one after another, each
+makes an early update, the records fill, and stage 3 stalls the hits behind them,
+which takes the hit latency past its target. With the second port, updates drain as fast
+as hits make them. Only a hit that makes an early update waits for room in the batch
+queue, and other hits pass while it is full.
+
+A read of a row in the cycle that row is written returns the old row. The predictor
+compares the two indices in the read cycle, and in the next cycle it takes the written row
+from a register in place of the read data. Back-to-back updates of one set therefore
+merge onto each other, and a lookup sees the update written in its own read cycle.
+
+A lookup reads its row in the cycle it is accepted, and its result is valid two cycles
+later. It is never refused after the reset walk, and it takes the read port ahead of the
+head update, which starts one cycle later. The tag pipeline makes at most one lookup per
+decision, so updates lose at most one cycle per decision.
+
+A super-block miss issues its lookup once no older update that can hold a key of its
+history set is left in the tag pipeline's queue, which can be in the same cycle as the
+last of them is handed to the predictor (Super-block miss placement). Updates of other
+history sets change neither the row it reads nor its result, so the lookup does not wait
+for them, and it does not wait for any update to be written. The queue entries
 accepted up to and including the lookup's cycle are marked as older, and the result is
 formed from the row and the marked entries of the same history set. It is the result the
 lookup would have had if every marked update had been written first. An update leaves
