@@ -168,10 +168,12 @@ below are the ones the units rely on.
    request behind that write because both touch the same slot, and no later step of the
    operation touches that slot again. The requests of a line that no write of the
    operation places are released at ``op_ready``. These are the demanded line of a full
-   write and a line whose far read failed, and the requests of a failed line are answered
-   SLVERR except a full write. The hold queue releases the oldest eligible request, so
-   the requests of one line of one MSHR leave in decision order. A report of one MSHR never releases a request held on another. When
-   two operations move one line, the younger one hands its writes only after the older
+   write and a line whose far read failed. The requests of a failed line are answered
+   SLVERR up to its first full write, and the full write and every request after it are
+   served, because the full write defines the whole line (Failed far reads). The hold
+   queue releases the oldest eligible request, so the requests of one line of one MSHR
+   leave in decision order. A report of one MSHR never releases a request held on
+   another. When two operations move one line, the younger one hands its writes only after the older
    one has released its held requests, so their requests leave in decision order.
 #. The miss engine reports a placed line one cycle after the near scheduler takes its
    write. The report sets a bit in one of two line vectors of the MSHR, one for its own
@@ -284,19 +286,29 @@ Shared ports
    * - Victim selector
      - One placement start per cycle. Answers return in request order after
        ``VSEL_LATENCY`` cycles and go to the oldest placement waiting for one.
-   * - Update record fill
-     - Two ports: the placement whose layout was built in the previous cycle, and the
-       decision at its hand-off.
+   * - Update queue
+     - Three writers in one cycle. The request leaving stage 3 writes the tail, either
+       the reservation of a new entry or the early update of a hit or attached request.
+       The placement whose layout was built in the previous cycle and the decision at its
+       hand-off fill their reserved records through two fill ports. Only the tail write
+       needs a free record, and the stage 3 request waits when none is free.
 
-Reset clears every entry, the order queue and the queue of victim selector answers, so
-no hand-off is left half made.
+Reset clears every entry, the order queue, the queue of victim selector answers, the
+attach copies and their counts, the lookup state and the update queue with its reserved
+records, so no hand-off is left half made. The MSHRs, far reads and victim groups that an
+entry started before the reset are cleared by the reset of their own units. Far responses
+to transfers issued before the reset are outside the tag pipeline and follow Porgy-LLC
+Slice Interface, section Reset.
 
 Super-block miss placement
 ==========================
 
 Stage 3 allocates a super-block miss in the miss's own cycle, and a placement entry
 (``plc_tag_place``) finishes it off the main path. The allocation takes an MSHR, a free
-placement entry and a record in the predictor update queue. The MSHR receives the set,
+placement entry and a record in the predictor update queue, and it waits until stage 4
+is empty or moving on. An older hit waiting in stage 4 can read or write a line of the set
+that the placement evicts or covers, and hits do not enter the set chain, so its near
+access must reach the near scheduler first. The MSHR receives the set,
 tag, demanded line, footprint and fetch vector, so its far reads start at once. They
 need line addresses and far read buffer entries, but not slots. The miss engine keeps
 ``go`` low for the MSHR until the placement message brings the start slot, so no near
@@ -345,9 +357,15 @@ line is in the footprint attaches to it, unless it asks for the demanded line. I
 passes stages 2 and 3, finds the new MSHR in the hazard CAM and goes to the hold output
 like any held hit. Each placement entry keeps a copy of its new tag entry
 (``plc_tag_attach``) to which the line state change and the early update of its attached
-requests are applied, and the entry merges the copy into the layout it writes. The early
-update is queued behind the placement's record, so the table is still written in
-acceptance order.
+requests are applied, and the entry merges the copy into the layout it writes. An
+attached request counts its level with the thresholds in force at its own place in the
+acceptance order, like a hit. Its early update takes a record at the tail of the update
+queue when it leaves stage 3, like the early update of a hit, so it is written after the
+records of every older decision, including placements younger than its own.
+
+A request can attach only while its placement is open, which ends in the hand-off cycle.
+A request to the set that leaves stage 2 in the hand-off cycle does not attach. It takes
+the written layout through the forward, like every other request to the set.
 
 An attached request never holds back the hand-off. An attached request that is in stage
 3 during the hand-off has its line state and level merged into the layout written,
@@ -729,8 +747,9 @@ The table has two ports, where one would hold the bits, because a one-port table
 two cycles per update. When the hits of a stream cross a threshold one after another, each
 makes an early update, the records fill, and stage 3 stalls the hits behind them,
 which takes the hit latency past its target. With the second port, updates drain as fast
-as hits make them. Only a hit that makes an early update waits for room in the batch
-queue, and other hits pass while it is full.
+as hits make them. Only a hit that makes an early update waits in stage 3 for room in the
+update queue. Hits without an early update never wait for the queue, and no request
+passes an older one that waits.
 
 A read of a row in the cycle that row is written returns the old row. The predictor
 compares the two indices in the read cycle, and in the next cycle it takes the written row
@@ -813,194 +832,6 @@ Budgets
        key, and the attached reads pass stage 4 without the start slot, so neither costs
        a stage 3 cycle. Over dirty victims a placement can wait for a victim group while
        the next miss starts in the second placement entry.
-   * - Response buffer
-     - 256
-     - 512
-     - 1R1W, written by near R data first and by the attached-read copies
-     - Every accepted read
-     - Last R beat
-   * - Far read buffer
-     - 160
-     - 512
-     - 1R1W, read by the near scheduler first and by the attached-read copies
-     - Every far read, one at a time in MSHR order
-     - Fill written to the row and the unpin after the last attached read
-   * - Write-data buffer
-     - 32
-     - 512 + 64 strobes
-     - 1R1W
-     - Every accepted write
-     - B
-   * - Write-back buffer
-     - 192
-     - 512
-     - 1R1W
-     - Every dirty-line read-out
-     - Far B and the last forward copy
-   * - Move buffer
-     - 16
-     - 512
-     - 1R1W
-     - Every relocation or shift read
-     - Move written back
-   * - MSHRs
-     - 16
-     - Operation
-     - Flops
-     - Every structural decision with data to move
-     - Retirement
-   * - Hazard CAM
-     - 32
-     - Super-block and pending lines
-     - Flops
-     - Two per MSHR
-     - Retirement
-   * - Victim groups
-     - 16
-     - Up to ``TAGS`` victims
-     - Flops
-     - Every decision that evicts dirty lines
-     - Last far B
-   * - Attached-read links
-     - 256
-     - Previous read and a flag
-     - 1R1W
-     - Every attached read
-     - Its copy or SLVERR answer
-   * - Attached-read lists
-     - 16 x ``SB_LINES`` before the fill, 160 after it
-     - Last read, then next read to answer and error
-     - Flops
-     - First read attached to a line, then the fill
-     - Last read of the list answered
-   * - Hold queue
-     - 32
-     - Request
-     - Flops
-     - Every request on a pending line that is not attached
-     - Release
-   * - Repair records
-     - 16
-     - Super-block and failed lines
-     - Flops
-     - A finished MSHR with a failed far read
-     - Repair step decided
-
-At most 64 near reads, 64 near writes and 160 far reads are outstanding.
-
-A tag write goes straight to its bank unless stage 1 reads that bank in the same cycle.
-It is then placed in the bank's two-entry write buffer, which forwards it to later reads.
-A read of a bank is refused while the buffered sets and the writes that can reach the
-bank in that cycle (a hit in stage 3 and the entry at the head of the order queue) add up to
-two. Only such a write can meet the read, so requests still in stage 2 are not counted.
-A full buffer takes no reads and drains whenever the bank port is otherwise idle.
-Such a refusal costs one cycle and is rare on spread traffic.
-
-Footprint predictor
-===================
-
-The history table is a 1R1W SRAM of 512 rows, one per history set, each holding the four
-ways and their ranks. An update reads its row and, in the next cycle, merges it and writes
-it back. Because the read and the write use separate ports, a new update reads its row in
-the same cycle, and the predictor takes one update per cycle. Updates wait in an
-eight-entry queue and are written strictly in the order they arrive. The tag pipeline
-hands them to the predictor one per cycle from its own queue of four records
-(``plc_tag_updates``), each record with the victims of a decision first and its early
-update last. A super-block miss reserves its record at allocation, and the placement
-fills it. A one-step decision reserves its record when it leaves stage 3 and fills it
-when it hands its layout. The queue stops at a reserved record until it is filled, so updates decided
-after the allocation queue behind it without stalling stage 3.
-
-The table has two ports, where one would hold the bits, because a one-port table takes
-two cycles per update. When the hits of a stream cross a threshold one after another, each
-makes an early update, the records fill, and stage 3 stalls the hits behind them,
-which takes the hit latency past its target. With the second port, updates drain as fast
-as hits make them. Only a hit that makes an early update waits for room in the batch
-queue, and other hits pass while it is full.
-
-A read of a row in the cycle that row is written returns the old row. The predictor
-compares the two indices in the read cycle, and in the next cycle it takes the written row
-from a register in place of the read data. Back-to-back updates of one set therefore
-merge onto each other, and a lookup sees the update written in its own read cycle.
-
-A lookup reads its row in the cycle it is accepted, and its result is valid two cycles
-later. It is never refused after the reset walk, and it takes the read port ahead of the
-head update, which starts one cycle later. The tag pipeline makes at most one lookup per
-decision, so updates lose at most one cycle per decision.
-
-A super-block miss issues its lookup once no older update that can hold a key of its
-history set is left in the tag pipeline's queue, which can be in the same cycle as the
-last of them is handed to the predictor (Super-block miss placement). Updates of other
-history sets change neither the row it reads nor its result, so the lookup does not wait
-for them, and it does not wait for any update to be written. The queue entries
-accepted up to and including the lookup's cycle are marked as older, and the result is
-formed from the row and the marked entries of the same history set. It is the result the
-lookup would have had if every marked update had been written first. An update leaves
-the queue in its read cycle, and none starts in the lookup's cycle, so every update that
-is not marked is already in the row the lookup reads, from the table or through the
-forward.
-
-The rule relies on every update making its key the most recent in its set. The lowest
-invalid way or the way of rank 3 takes a new key, so a set behaves as a recency stack of
-distinct keys, and a key is present exactly when fewer than four other keys are more
-recent than it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - Result
-   * - A marked entry has the looked-up key
-     - The youngest such entry gives the footprint. The lookup hits when fewer than four
-       distinct other keys appear in younger marked entries of the set.
-   * - The row holds the key at rank ``r``, and no marked entry has it
-     - The row gives the footprint. The lookup hits when ``r``, plus the number of
-       distinct keys of marked entries that are not in a row way of rank below ``r``,
-       is less than four.
-   * - Neither
-     - Miss.
-
-The comparisons are between registers and the row that was read. Each of the eight queue
-entries is compared with the lookup's index and with every other entry's partial tag,
-and with the partial tags of the four ways. No RAM is searched, and a lookup writes
-nothing, so later updates find the same ranks as if no lookup had been made.
-
-Budgets
-=======
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Figure
-     - Budget
-   * - Hit latency
-     - Near latency + 7 cycles against a target of + 8, using the hit path below. The
-       hit_stream test measures 46 cycles at a near latency of 40, one less than the
-       table. The difference comes from how the two count the handshake cycles and has
-       not been traced further.
-   * - Hit throughput
-     - Every stage of the hit path takes one line per cycle. Eight tag banks with write
-       buffers remove most read and write conflicts, which leaves margin over 0.9
-       responses per cycle. A read delayed by a full tag-bank write buffer takes one cycle more
-       than the hit path below, which can exceed the latency target under full hit load.
-   * - Predictor updates
-     - One per cycle, which needs the 1R1W history table, so the early updates of a hit
-       stream never stall stage 3. Under the hit_stream load the test measures a maximum
-       hit latency of 48 cycles at 0.993 responses per cycle in the default build, and 46
-       cycles at 1.000 in the 64-set builds.
-   * - Far read channel
-     - 160 reads over 150 cycles allow 1.07 lines per cycle. At 16-line footprints, 90%
-       busy needs one super-block miss every 17.8 cycles, with about 11 MSHRs busy. A
-       stream that also reads its footprint lines spends 16 pipeline cycles per
-       super-block, so the decision stall must stay below 1.8 cycles per miss. The
-       miss_stream_fp test measures 0.801 busy, which is 20 pipeline cycles per
-       super-block. Two cycles are lost while the miss waits in stage 3 for its
-       predictor lookup and the next footprint read waits in stage 2. Two more are lost
-       while the first attached read waits in stage 4 for the start slot, which arrives
-       ``VSEL_LATENCY`` cycles after the allocation. An early lookup alone gains nothing,
-       because the next miss then waits for the one placement entry.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer
