@@ -371,7 +371,10 @@ An attached request never holds back the hand-off. An attached request that is i
 3 during the hand-off has its line state and level merged into the layout written,
 whether it leaves stage 3 in that cycle or later. Its own copy update and early update
 then follow when it leaves stage 3, and they change nothing in the bank because the
-written layout already contains them.
+written layout already contains them. Such a request is then decided on the hazard CAM
+like a hit, with its slot counted from the known start. It is held on the MSHR while the
+CAM finds it, and it goes to the near scheduler as a hit once the MSHR has retired
+(ordering model, item 8).
 
 An attached request does not wait for the start slot either. Stage 4 sends it to the
 hold output with the line's offset from the start slot and the ``rel`` flag set. An
@@ -396,7 +399,10 @@ One-step decisions
 Block misses, maintenance steps and repair steps are decided in one step by the decision
 entry (``plc_tag_decide``). The request leaves stage 3 for the entry once the entry is
 free or hands off in the same cycle, an update record is free, and stage 4 is empty or
-moving on. Placements in flight do not hold it back. At that point it takes its order
+moving on. Placements in flight do not hold back a block miss or a repair step. A
+maintenance step waits until no placement is in flight, because its trace is the only
+record of its place in the acceptance order. Behind a placement that waits for a victim
+group, that record could come long after younger hits of other sets were answered. At that point it takes its order
 number and its place in the order queue, captures the thresholds and reserves its
 predictor update record. The decision then asks the block-miss selector (3 cycles) or
 builds the maintenance or repair layout (1 cycle). It hands the MSHR, the victim group
@@ -723,10 +729,12 @@ At most 64 near reads, 64 near writes and 160 far reads are outstanding.
 A tag write goes straight to its bank unless stage 1 reads that bank in the same cycle.
 It is then placed in the bank's two-entry write buffer, which forwards it to later reads.
 A read of a bank is refused while the buffered sets and the writes that can reach the
-bank in that cycle (a hit in stage 3 and the entry at the head of the order queue) add up to
-two. Only such a write can meet the read, so requests still in stage 2 are not counted.
-A full buffer takes no reads and drains whenever the bank port is otherwise idle.
-Such a refusal costs one cycle and is rare on spread traffic.
+bank in that cycle (a hit in stage 3 and the entry at the head of the order queue) add up
+to two. A write to a set that is already buffered merges into its entry and is not
+counted. Only such a write can meet the read, so requests still in stage 2 are not
+counted. A full buffer takes no reads and drains whenever the bank port is otherwise
+idle. A refusal costs one cycle. The merge rule keeps a run of hits to one set, such as
+the footprint reads right after a placement, from being refused every other cycle.
 
 Footprint predictor
 ===================
@@ -830,8 +838,9 @@ Budgets
        super-block, so the decision stall must stay below 1.8 cycles per miss. The miss
        takes its footprint from the update of the last footprint read when both share a
        key, and the attached reads pass stage 4 without the start slot, so neither costs
-       a stage 3 cycle. Over dirty victims a placement can wait for a victim group while
-       the next miss starts in the second placement entry.
+       a stage 3 cycle. ``miss_stream_fp`` measures 0.941 busy on 2,048 and on 64 sets
+       (``make test-top``). Over dirty victims a placement can wait for a victim group
+       while the next miss starts in the second placement entry.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer

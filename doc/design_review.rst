@@ -7,7 +7,9 @@ requirements and the plan, and the revised plan was reviewed a second time in th
 way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second. Rows D1
 to D5 come from the review of the two-step super-block miss decision. Rows M1 to M10 are
 faults that the Murphi models and the tests found after both reviews, in the
-implementation or, in M7 to M10, in a model. Each row gives the failing case, its severity, the fix
+implementation or, in M7 to M10, in a model. Rows O1 to O7 come from the review of
+overlapped structural decisions (two placements and a decision entry in flight), and row O8
+from its implementation. Each row gives the failing case, its severity, the fix
 in the design or the reason for none, and the test or run that covers it with its outcome.
 Tests are named by their testbench names, and the Murphi models run with ``make model``. A
 failing test that is marked listed is a known issue in ``known_failures.txt``. Later work
@@ -385,15 +387,86 @@ that changes the architecture is reviewed the same way and adds rows here.
        not simulated. No slice test fills the update queue while an attacher waits on a
        placement.
 
+   * - O1
+     - Read H of line 0 of resident ``Z`` in set s waits in stage 4 for the near port. A
+       full write to a new super-block ``X`` of set s allocates a placement behind it,
+       which evicts ``Z`` and places ``X`` over slot 0. The demanded write of ``X``
+       reaches the near scheduler before H, and H returns the new data.
+     - Wrong read data, or a lost write when H is a write and ``Z`` is dirty
+     - A super-block miss starts its placement only when stage 4 is empty or moving on,
+       as a one-step decision does.
+     - Read from the RTL and not simulated. ``dec_stage4`` checks the same rule for
+       block misses.
+   * - O2
+     - Placement P0 hands off while a partial write W to a footprint line of its
+       super-block is in stage 2. If W attached in that cycle, its line state would go
+       to the copy of an entry that no longer exists, and the line would stay clean.
+     - Loss of a write at eviction
+     - The RTL already ends attaching in the hand-off cycle, and W takes the written
+       layout through the forward. The guide now states it.
+     - ``placement_overlap`` (all 16 runs) and ``random`` compare the tag dumps with the
+       model. Whether the cycles line up in those runs is not measured.
+   * - O3
+     - Placements P0 and P1 are in flight, and read C attached to P0 crosses a threshold.
+       If C's early update were queued right behind P0's record, it would be written
+       before P1's eviction update of a key in the same history set.
+     - Footprints diverge from the model
+     - The RTL already queues the early update of an attached request at the tail of the
+       update queue when it leaves stage 3, like a hit's. The guide now states it.
+     - ``pipe_update_queue_attacher``, ``placement_overlap`` and ``random`` pass
+       against the model.
+   * - O4
+     - A maintenance step and a placement fill their records in the cycle that a hit in
+       stage 3 queues its early update. The guide gave two writers and said that hits
+       pass a hit that waits for the queue.
+     - Unclear rule
+     - The update queue takes three writes a cycle: the stage 3 tail write and two fills
+       of reserved records. Only the tail write needs a free record, and no request
+       passes an older one that waits.
+     - Assertions ``a_place_fill_reserved``, ``a_dec_fill_reserved`` and
+       ``a_fills_apart`` of ``plc_tag_updates`` hold in every passing top-level test.
+   * - O5
+     - The thresholds change between a placement and a read that attaches to it. The
+       guide did not say which values the read counts against.
+     - Footprints diverge from the model
+     - An attached request uses the thresholds in force at its own place in the
+       acceptance order, like a hit. The RTL already does this.
+     - ``random`` sends threshold markers among attached reads and passes against the
+       model.
+   * - O6
+     - Reset arrives while a placement has far reads out and its update record
+       reserved. The guide named only the entries and the order queue.
+     - Unclear rule
+     - Reset clears the update queue with its reserved records, the attach copies, the
+       lookup state and both queues of the tag pipeline. Far responses to transfers made
+       before the reset follow Porgy-LLC Slice Interface, section Reset.
+     - ``reset`` and ``err_reset`` pass.
+   * - O7
+     - A full write F, a read R and a partial write P attach to a line in that order, and
+       the far read of the line fails. R and P would get SLVERR although F defines the
+       line.
+     - Wrong responses
+     - The rule of D3 already serves every request from the first full write on, and
+       the guide now says so in the ordering model.
+     - ``d3_full_write_failed`` and ``pending_merge`` pass.
+   * - O8
+     - A flush step waits in the decision entry behind a placement that waits for a victim
+       group. Hits of other sets accepted after the step are answered before its trace,
+       which is the only record of the step's place in the acceptance order.
+     - Trace too late for verification
+     - A maintenance step leaves stage 3 only when no placement is in flight. Block misses
+       and repair steps still start beside placements.
+     - Found by ``flush_traffic`` on seed 1 in the implementation. The runs after the
+       fix are listed in the final report of the change.
+
 Known issues
 ============
 
 The following cases stay open in the current design:
 
-* The footprint streams reach 0.801 and 0.426 far read busy against 0.90 (S4). Block
-  misses, maintenance and repair steps now hold only their set, but structural decisions
-  still go one at a time, and a super-block miss waits while the previous placement is
-  in flight.
+* The dirty-victim stream reaches 0.428 far read busy against 0.90 (S4), with the
+  testbench's far memory at its limit of 64 outstanding far writes. The footprint stream
+  reaches 0.941 with two placements and a decision in flight.
 * The ports show neither MSHR indices nor pipeline stages, so ``m5_reuse`` infers the
   MSHR reuse of M5 from the trace and the timing of the near reads. Without the fix it
   fails on an internal assertion, not on a port check.
