@@ -11,6 +11,9 @@ module plc_hold_queue
     input  hold_req_t               hold_req_i,
     output logic                    hold_ready_o,
     input  logic       [ MSHRS-1:0] op_ready_i,
+    input  logic                    place_valid_i,
+    input  logic       [MSHR_W-1:0] place_mshr_i,
+    input  logic       [SLOT_W-1:0] place_start_i,
     output logic                    insert_o,
     output logic       [MSHR_W-1:0] insert_mshr_o,
     output logic                    look_valid_o,
@@ -41,6 +44,7 @@ module plc_hold_queue
   cam_query_t [HOLD_ENTRIES-1:0] line_q;
   logic [HOLD_ENTRIES-1:0] failed_q;
   logic [HOLD_ENTRIES-1:0] full_q;
+  logic [HOLD_ENTRIES-1:0] rel_q;
   logic [HOLD_ENTRIES-1:0] nb_q;
   logic [HOLD_ENTRIES-1:0] placed_q;
 
@@ -65,7 +69,25 @@ module plc_hold_queue
       line_q[free_idx]   <= '{sb: hold_req_i.sb, line: hold_req_i.line};
       failed_q[free_idx] <= hold_req_i.failed;
       full_q[free_idx]   <= hold_req_i.full;
+      rel_q[free_idx]    <= hold_req_i.rel;
     end
+  end
+
+  // Keep the start slot of every placed MSHR. An attached request holds only its offset
+  // from the start, and its MSHR is always placed before the request is released.
+  logic [MSHRS-1:0][SLOT_W-1:0] start_q;
+  logic [MSHRS-1:0] start_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_known_q <= '0;
+    end else if (place_valid_i) begin
+      start_known_q[place_mshr_i] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (place_valid_i) start_q[place_mshr_i] <= place_start_i;
   end
 
   // Look up the line of a new entry one cycle after its insert. The miss engine answers
@@ -178,7 +200,8 @@ module plc_hold_queue
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      near_req_o   <= req_q[pick_idx];
+      near_req_o <= req_q[pick_idx];
+      if (rel_q[pick_idx]) near_req_o.slot <= req_q[pick_idx].slot + start_q[mshr_q[pick_idx]];
       out_mshr_q   <= mshr_q[pick_idx];
       out_line_q   <= line_q[pick_idx];
       out_failed_q <= failed_q[pick_idx];
@@ -201,6 +224,7 @@ module plc_hold_queue
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> near_valid_o && $stable(near_req_o))
   `PLC_ASSERT(a_full_is_write, out_valid_q && out_full_q |-> near_req_o.write)
   `PLC_ASSERT(a_one_pick, $onehot0(pick))
+  `PLC_ASSERT(a_rel_placed, load && rel_q[pick_idx] |-> start_known_q[mshr_q[pick_idx]])
   `PLC_ASSERT(a_pick_if_eligible, |eligible |-> |pick)
   `PLC_ASSERT(a_insert_free, insert_o |-> !valid_q[free_idx])
   `PLC_ASSERT(a_look_valid,

@@ -184,6 +184,7 @@ package plc_pkg;
     logic [LINE_W-1:0] line;
     logic full;
     logic failed;
+    logic rel;
   } hold_req_t;
 
   // Hazard CAM lookup

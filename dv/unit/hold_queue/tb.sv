@@ -11,6 +11,9 @@ module tb;
   hold_req_t hold_req;
   logic hold_ready;
   logic [MSHRS-1:0] op_ready;
+  logic place_valid = 1'b0;
+  logic [MSHR_W-1:0] place_mshr = '0;
+  logic [SLOT_W-1:0] place_start = '0;
   logic insert;
   logic [MSHR_W-1:0] insert_mshr;
   logic look_valid;
@@ -58,6 +61,9 @@ module tb;
       .hold_req_i    (hold_req),
       .hold_ready_o  (hold_ready),
       .op_ready_i    (op_ready),
+      .place_valid_i (place_valid),
+      .place_mshr_i  (place_mshr),
+      .place_start_i (place_start),
       .insert_o      (insert),
       .insert_mshr_o (insert_mshr),
       .look_valid_o  (look_valid),
@@ -300,6 +306,66 @@ module tb;
     $display("hold_queue: directed release done, %0d checks failed", failed);
   endtask
 
+  // An attached request holds its offset from the start slot, which arrives afterwards
+  task automatic directed_offset();
+    near_req_t out[$];
+    localparam int unsigned SET = 3;
+
+    $display("hold_queue: directed offsets added at release");
+    @(negedge clk);
+    op_ready   = '0;
+    near_ready = 1'b1;
+
+    // Hold two offsets and one absolute slot on MSHR 6, and one offset on MSHR 7
+    foreach (placed[m]) placed[m] = '0;
+    for (int i = 0; i < 4; i++) begin
+      @(negedge clk);
+      hold_req = '0;
+      hold_req.mshr = MSHR_W'(i == 3 ? 7 : 6);
+      hold_req.req.set = SET_W'(SET);
+      hold_req.req.slot = SLOT_W'(i == 2 ? 200 : 4 + i);
+      hold_req.req.buffer = NBUF_RBUF;
+      hold_req.line = LINE_W'(i);
+      hold_req.rel = i != 2;
+      hold_valid = 1'b1;
+      #1;
+      check(hold_ready, $sformatf("offset request %0d not taken", i));
+      @(negedge clk);
+      hold_valid = 1'b0;
+    end
+
+    // Place MSHR 7 at 250, so that its offset wraps the row end, and MSHR 6 at 40
+    @(negedge clk);
+    place_valid = 1'b1;
+    place_mshr  = MSHR_W'(7);
+    place_start = SLOT_W'(250);
+    @(negedge clk);
+    place_mshr  = MSHR_W'(6);
+    place_start = SLOT_W'(40);
+    @(negedge clk);
+    place_valid = 1'b0;
+    op_ready[6] = 1'b1;
+    op_ready[7] = 1'b1;
+    repeat (10) begin
+      #1;
+      if (near_valid && near_ready) out.push_back(near_req);
+      @(negedge clk);
+    end
+    op_ready = '0;
+
+    check(out.size() == 4, $sformatf("%0d of 4 offset requests released", out.size()));
+    if (out.size() == 4) begin
+      check(out[0].slot == SLOT_W'(44), $sformatf("offset 4 on start 40 gave slot %0d", out[0].slot
+            ));
+      check(out[1].slot == SLOT_W'(45), $sformatf("offset 5 on start 40 gave slot %0d", out[1].slot
+            ));
+      check(out[2].slot == SLOT_W'(200), $sformatf("absolute slot 200 gave %0d", out[2].slot));
+      check(out[3].slot == SLOT_W'(1), $sformatf("offset 7 on start 250 gave slot %0d", out[3].slot
+            ));
+    end
+    $display("hold_queue: directed offsets done, %0d checks failed", failed);
+  endtask
+
   initial begin
     bit prev_valid;
     bit prev_accept;
@@ -478,6 +544,7 @@ module tb;
     $display("hold_queue: pool full for %0d cycles", full_cycles);
 
     directed();
+    directed_offset();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "hold_queue failed");
     $finish;
