@@ -8,18 +8,20 @@ module plc_tag_lookup
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  line_vec_t                 default_fp_i,
-    // updates older than the lookup
-    input  logic                      drained_i,
-    input  logic                      queued_i,
     // miss moving from S2 to S3
     input  logic                      s2_fire_i,
     input  logic                      s2_miss_i,
-    input  logic         [USER_W-1:0] s2_hint_i,
-    input  logic         [LINE_W-1:0] s2_line_i,
+    input  pred_key_t                 s2_key_i,
+    input  logic                      s2_clash_i,
+    input  logic                      s2_forward_i,
+    input  line_vec_t                 s2_forward_fp_i,
     // miss waiting in S3
     input  logic                      s3_miss_i,
-    input  logic         [USER_W-1:0] s3_hint_i,
+    input  pred_key_t                 s3_key_i,
     input  logic         [LINE_W-1:0] s3_line_i,
+    input  logic                      s3_clash_i,
+    input  logic                      s3_forward_i,
+    input  line_vec_t                 s3_forward_fp_i,
     output logic                      ready_o,
     output logic                      hit_o,
     output line_vec_t                 footprint_o,
@@ -42,21 +44,29 @@ module plc_tag_lookup
   pred_result_t result;
   logic early;
   logic late;
+  logic early_forward;
+  logic late_forward;
 
-  // Look up in S2 only when every older update has reached the predictor. Otherwise the
-  // lookup waits in S3 until the queue has drained.
-  assign early = s2_fire_i && s2_miss_i && drained_i && !queued_i;
-  assign late = s3_miss_i && state_q == NEED && drained_i;
+  // Ask the table only when no older update outside the predictor shares the history set.
+  // When the youngest such update has the key itself, it gives the answer.
+  assign early = s2_fire_i && s2_miss_i && !s2_clash_i;
+  assign early_forward = s2_fire_i && s2_miss_i && s2_clash_i && s2_forward_i;
+  assign late = s3_miss_i && state_q == NEED && !s3_clash_i;
+  assign late_forward = s3_miss_i && state_q == NEED && s3_clash_i && s3_forward_i;
   assign lookup_valid_o = early || late;
-  assign lookup_key_o = late ? pred_key(s3_hint_i, s3_line_i) : pred_key(s2_hint_i, s2_line_i);
+  assign lookup_key_o = late ? s3_key_i : s2_key_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= NEED;
     end else if (s2_fire_i) begin
-      state_q <= (early && lookup_ready_i) ? WAIT : NEED;
+      if (early && lookup_ready_i) state_q <= WAIT;
+      else if (early_forward) state_q <= READY;
+      else state_q <= NEED;
     end else if (late && lookup_ready_i) begin
       state_q <= WAIT;
+    end else if (late_forward) begin
+      state_q <= READY;
     end else if (state_q == WAIT && result_valid_i) begin
       state_q <= READY;
     end
@@ -64,6 +74,8 @@ module plc_tag_lookup
 
   always_ff @(posedge clk_i) begin
     if (state_q == WAIT && result_valid_i) result_q <= result_i;
+    if (early_forward) result_q <= '{hit: 1'b1, footprint: s2_forward_fp_i};
+    if (late_forward) result_q <= '{hit: 1'b1, footprint: s3_forward_fp_i};
   end
 
   // Use the result in its arrival cycle
@@ -76,7 +88,8 @@ module plc_tag_lookup
   end
 
   `PLC_ASSERT(a_one_lookup, !(early && late))
+  `PLC_ASSERT(a_one_forward, !(early_forward && late_forward))
   `PLC_ASSERT(a_result_expected, result_valid_i |-> state_q == WAIT)
-  `PLC_ASSERT(a_updates_ordered, lookup_valid_o |-> drained_i)
+  `PLC_ASSERT(a_forward_hits, state_q == READY |-> !result_q.hit || result_q.footprint != '0)
 
 endmodule

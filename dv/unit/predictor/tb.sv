@@ -46,13 +46,18 @@ module tb;
   logic [TAGS:0] queue_push_valid;
   pred_update_t [TAGS:0] queue_push_update;
   logic queue_reserve;
+  logic [TAGS:0] queue_reserve_valid;
+  pred_key_t [TAGS:0] queue_reserve_key;
   logic [REC_W-1:0] queue_reserve_idx;
-  logic queue_fill;
-  logic [REC_W-1:0] queue_fill_idx;
-  logic [TAGS:0] queue_fill_valid;
-  pred_update_t [TAGS:0] queue_fill_update;
+  logic [1:0] queue_fill;
+  logic [1:0][REC_W-1:0] queue_fill_idx;
+  logic [1:0][TAGS:0] queue_fill_valid;
+  pred_update_t [1:0][TAGS:0] queue_fill_update;
+  logic [1:0][PRED_IDX_W-1:0] queue_query;
+  logic [1:0] queue_clash;
+  logic queue_last_valid;
+  pred_update_t queue_last;
   logic queue_space;
-  logic queue_drained;
   logic queue_out_valid;
   pred_update_t queue_out;
   logic queue_out_ready;
@@ -60,34 +65,47 @@ module tb;
   plc_tag_updates #(
       .RECORDS(RECORDS)
   ) queue (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .push_i        (queue_push),
-      .push_valid_i  (queue_push_valid),
-      .push_update_i (queue_push_update),
-      .reserve_i     (queue_reserve),
-      .reserve_idx_o (queue_reserve_idx),
-      .fill_i        (queue_fill),
-      .fill_idx_i    (queue_fill_idx),
-      .fill_valid_i  (queue_fill_valid),
-      .fill_update_i (queue_fill_update),
-      .space_o       (queue_space),
-      .drained_o     (queue_drained),
-      .update_valid_o(queue_out_valid),
-      .update_o      (queue_out),
-      .update_ready_i(queue_out_ready)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .push_i             (queue_push),
+      .push_valid_i       (queue_push_valid),
+      .push_update_i      (queue_push_update),
+      .reserve_i          (queue_reserve),
+      .reserve_valid_i    (queue_reserve_valid),
+      .reserve_key_i      (queue_reserve_key),
+      .reserve_idx_o      (queue_reserve_idx),
+      .place_fill_i       (queue_fill[0]),
+      .place_fill_idx_i   (queue_fill_idx[0]),
+      .place_fill_valid_i (queue_fill_valid[0]),
+      .place_fill_update_i(queue_fill_update[0]),
+      .dec_fill_i         (queue_fill[1]),
+      .dec_fill_idx_i     (queue_fill_idx[1]),
+      .dec_fill_valid_i   (queue_fill_valid[1]),
+      .dec_fill_update_i  (queue_fill_update[1]),
+      .query_index_i      (queue_query),
+      .clash_o            (queue_clash),
+      .last_valid_o       (queue_last_valid),
+      .last_update_o      (queue_last),
+      .space_o            (queue_space),
+      .update_valid_o     (queue_out_valid),
+      .update_o           (queue_out),
+      .update_ready_i     (queue_out_ready)
   );
 
   // Queue model: records in decision order, a reserved one without its updates yet
   typedef struct {
     bit filled;
     int index;
+    bit early;
     pred_update_t updates[$];
+    pred_key_t named[$];
   } model_record_t;
 
   model_record_t records[$];
   int queue_handed = 0;
   int queue_stopped = 0;
+  int queue_clashes = 0;
+  int queue_lasts = 0;
 
   function automatic void record_updates(ref pred_update_t updates[$], input logic [TAGS:0] valid,
                                          input pred_update_t [TAGS:0] items);
@@ -219,10 +237,49 @@ module tb;
           $display("FAIL update queue handed an update past a reserved record");
         end
       end
-      if (queue_drained != (records.size() == 0 || (records.size() == 1 && pop))) begin
-        failed++;
-        $display("FAIL update queue drained flag %0b with %0d records", queue_drained,
-                 records.size());
+      // History sets still outside the predictor, and the youngest update
+      for (int q = 0; q < 2; q++) begin
+        bit want;
+        want = 1'b0;
+        foreach (records[r]) begin
+          if (!records[r].filled) begin
+            foreach (records[r].named[k])
+            if (pred_index(records[r].named[k]) == queue_query[q]) want = 1'b1;
+          end else begin
+            foreach (records[r].updates[k])
+            if (!(r == 0 && k == 0 && handed) && pred_index(
+                    records[r].updates[k].key
+                ) == queue_query[q])
+              want = 1'b1;
+          end
+        end
+        if (queue_clash[q] == want) passed++;
+        else begin
+          failed++;
+          $display("FAIL update queue clash %0b for set %0d, expected %0b", queue_clash[q],
+                   queue_query[q], want);
+        end
+        if (want) queue_clashes++;
+      end
+      begin
+        bit want;
+        int live;
+        want = 1'b0;
+        if (records.size() != 0) begin
+          live = records[$].updates.size() - ((records.size() == 1 && handed) ? 1 : 0);
+          want = records[$].filled && records[$].early && live > 0;
+        end
+        if (queue_last_valid != want) begin
+          failed++;
+          $display("FAIL update queue last flag %0b, expected %0b", queue_last_valid, want);
+        end else if (want && queue_last != records[$].updates[$]) begin
+          failed++;
+          $display("FAIL update queue last key %h, expected %h", queue_last.key,
+                   records[$].updates[$].key);
+        end else begin
+          passed++;
+          if (want) queue_lasts++;
+        end
       end
       if (handed) begin
         if (records.size() == 0 || !records[0].filled || records[0].updates.size() == 0) begin
@@ -240,26 +297,32 @@ module tb;
         end
       end
       if (pop) void'(records.pop_front());
-      if (queue_fill) begin
-        int found;
-        found = -1;
-        foreach (records[i]) begin
-          if (!records[i].filled && records[i].index == int'(queue_fill_idx)) found = i;
-        end
-        if (found < 0) begin
-          failed++;
-          $display("FAIL fill of record %0d, which is not reserved", queue_fill_idx);
-        end else begin
-          records[found].filled = 1'b1;
-          record_updates(records[found].updates, queue_fill_valid, queue_fill_update);
+      for (int f = 0; f < 2; f++) begin
+        if (queue_fill[f]) begin
+          int found;
+          found = -1;
+          foreach (records[i]) begin
+            if (!records[i].filled && records[i].index == int'(queue_fill_idx[f])) found = i;
+          end
+          if (found < 0) begin
+            failed++;
+            $display("FAIL fill of record %0d, which is not reserved", queue_fill_idx[f]);
+          end else begin
+            records[found].filled = 1'b1;
+            records[found].early  = queue_fill_valid[f][TAGS];
+            record_updates(records[found].updates, queue_fill_valid[f], queue_fill_update[f]);
+          end
         end
       end
       if ((queue_push && queue_push_valid != '0) || queue_reserve) begin
         model_record_t item;
         item.filled = !queue_reserve;
-        item.index = int'(queue_reserve_idx);
+        item.index  = int'(queue_reserve_idx);
+        item.early  = !queue_reserve && queue_push_valid[TAGS];
         item.updates.delete();
+        item.named.delete();
         if (!queue_reserve) record_updates(item.updates, queue_push_valid, queue_push_update);
+        else for (int k = 0; k <= TAGS; k++) item.named.push_back(queue_reserve_key[k]);
         records.push_back(item);
       end
     end
@@ -269,33 +332,48 @@ module tb;
   task automatic queue_traffic(int operations);
     int waiting[$];
     int age[$];
+    pred_key_t named[RECORDS][TAGS+1];
     for (int n = 0; n < operations; n++) begin
       @(negedge clk);
       queue_push = 1'b0;
       queue_reserve = 1'b0;
-      queue_fill = 1'b0;
+      queue_fill = '0;
       queue_out_ready = $urandom_range(99) < 60;
+      for (int q = 0; q < 2; q++)
+      queue_query[q] = pred_index(key_for($urandom_range(7), $urandom_range(31)));
       for (int i = 0; i < age.size(); i++) age[i]++;
-      if (waiting.size() != 0 && age[0] > 12 && $urandom_range(99) < 20) begin
-        queue_fill = 1'b1;
-        queue_fill_idx = REC_W'(waiting.pop_front());
-        void'(age.pop_front());
-        queue_fill_valid = (TAGS + 1)'($urandom_range(3) == 0 ? 0 : $urandom());
-        for (int i = 0; i <= TAGS; i++) begin
-          queue_fill_update[i].key = key_for($urandom_range(7), $urandom_range(31));
-          queue_fill_update[i].used = {$urandom(), $urandom()};
+
+      // Fill one or two reserved records, with keys their reservation named
+      for (int f = 0; f < 2; f++) begin
+        if (waiting.size() != 0 && age[0] > 12 && $urandom_range(99) < 20) begin
+          int record;
+          record = waiting.pop_front();
+          void'(age.pop_front());
+          queue_fill[f] = 1'b1;
+          queue_fill_idx[f] = REC_W'(record);
+          queue_fill_valid[f] = (TAGS + 1)'($urandom_range(3) == 0 ? 0 : $urandom());
+          for (int i = 0; i <= TAGS; i++) begin
+            queue_fill_update[f][i].key  = named[record][$urandom_range(TAGS)];
+            queue_fill_update[f][i].used = {$urandom(), $urandom()};
+          end
         end
       end
+
       if (queue_space && $urandom_range(99) < 50) begin
         if ($urandom_range(99) < 40 && waiting.size() < 2) begin
           queue_reserve = 1'b1;
+          queue_reserve_valid = '1;
+          for (int i = 0; i <= TAGS; i++) begin
+            queue_reserve_key[i] = key_for($urandom_range(7), $urandom_range(31));
+            named[queue_reserve_idx][i] = queue_reserve_key[i];
+          end
           waiting.push_back(int'(queue_reserve_idx));
           age.push_back(0);
         end else begin
           queue_push = 1'b1;
           queue_push_valid = (TAGS + 1)'($urandom());
           for (int i = 0; i <= TAGS; i++) begin
-            queue_push_update[i].key = key_for($urandom_range(7), $urandom_range(31));
+            queue_push_update[i].key  = key_for($urandom_range(7), $urandom_range(31));
             queue_push_update[i].used = {$urandom(), $urandom()};
           end
         end
@@ -304,19 +382,23 @@ module tb;
     @(negedge clk);
     queue_push = 1'b0;
     queue_reserve = 1'b0;
-    queue_fill = 1'b0;
+    queue_fill = '0;
     while (waiting.size() != 0) begin
-      queue_fill = 1'b1;
-      queue_fill_idx = REC_W'(waiting.pop_front());
-      queue_fill_valid = '0;
+      queue_fill[0] = 1'b1;
+      queue_fill_idx[0] = REC_W'(waiting.pop_front());
+      queue_fill_valid[0] = '0;
       @(negedge clk);
     end
-    queue_fill = 1'b0;
+    queue_fill = '0;
     queue_out_ready = 1'b1;
     repeat (4 * (TAGS + 1) * RECORDS) @(negedge clk);
-    check(records.size() == 0 && queue_drained, "update queue drained at the end");
+    check(records.size() == 0 && queue_clash == '0 && !queue_last_valid,
+          "update queue drained at the end");
     $display("predictor: update queue handed %0d updates, stopped at a reserved record %0d cycles",
              queue_handed, queue_stopped);
+    $display("predictor: %0d history set clashes and %0d youngest updates checked", queue_clashes,
+             queue_lasts);
+    check(queue_clashes > 1000 && queue_lasts > 1000, "update queue clashes and youngest updates");
     check(queue_handed > 1000, "update queue handed updates");
     check(queue_stopped > 1000, "update queue stopped at reserved records");
   endtask
@@ -511,7 +593,10 @@ module tb;
     queue_push_valid = '0;
     queue_push_update = '0;
     queue_reserve = 1'b0;
-    queue_fill = 1'b0;
+    queue_fill = '0;
+    queue_reserve_valid = '0;
+    queue_reserve_key = '0;
+    queue_query = '0;
     queue_fill_idx = '0;
     queue_fill_valid = '0;
     queue_fill_update = '0;
