@@ -8,26 +8,27 @@ module plc_tag_bank
     parameter  int unsigned DEPTH   = 2,
     localparam int unsigned INDEX_W = $clog2(BANK_SETS)
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // reset walk
-    input  logic                   init_en_i,
-    input  logic     [INDEX_W-1:0] init_index_i,
+    input  logic                                init_en_i,
+    input  logic     [INDEX_W-1:0]              init_index_i,
     // S1 read, data in the next cycle
-    input  logic                   rd_en_i,
-    input  logic     [INDEX_W-1:0] rd_index_i,
-    output tag_set_t               rd_data_o,
+    input  logic                                rd_en_i,
+    input  logic     [INDEX_W-1:0]              rd_index_i,
+    output tag_set_t                            rd_data_o,
     // finalized set from S3
-    input  logic                   wr_en_i,
-    input  logic     [INDEX_W-1:0] wr_index_i,
-    input  tag_set_t               wr_data_i,
+    input  logic                                wr_en_i,
+    input  logic     [INDEX_W-1:0]              wr_index_i,
+    input  tag_set_t                            wr_data_i,
     // forwarding to S2
-    input  logic     [INDEX_W-1:0] fwd_index_i,
-    output logic                   fwd_hit_o,
-    output tag_set_t               fwd_data_o,
+    input  logic     [INDEX_W-1:0]              fwd_index_i,
+    output logic                                fwd_hit_o,
+    output tag_set_t                            fwd_data_o,
     // writes that can reach the bank in this cycle
-    input  logic     [        1:0] writers_i,
-    output logic                   busy_o
+    input  logic     [        1:0]              writer_valid_i,
+    input  logic     [        1:0][INDEX_W-1:0] writer_index_i,
+    output logic                                busy_o
 );
 
   localparam int unsigned SLOT_IDX_W = $clog2(DEPTH);
@@ -51,6 +52,22 @@ module plc_tag_bank
   logic     [        INDEX_W-1:0]              ram_addr;
   tag_set_t                                    ram_wdata;
 
+  // Count the writers that would take a new slot. A write to a set that is already
+  // buffered merges into its slot, so a run of hits to one set is never refused.
+  logic     [                1:0]              new_writers;
+
+  always_comb begin
+    new_writers = '0;
+    for (int w = 0; w < 2; w++) begin
+      logic buffered;
+      buffered = 1'b0;
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        if (valid_q[slot] && index_q[slot] == writer_index_i[w]) buffered = 1'b1;
+      end
+      if (writer_valid_i[w] && !buffered) new_writers = new_writers + 1'b1;
+    end
+  end
+
   // Match buffered sets
   always_comb begin
     wr_match   = '0;
@@ -71,7 +88,7 @@ module plc_tag_bank
   assign wr_merge  = |wr_match;
   assign fwd_hit_o = |fwd_match;
   assign direct    = wr_en_i && !wr_merge && !rd_en_i && !init_en_i;
-  assign busy_o    = 32'(count) + 32'(writers_i) + 1 > DEPTH;
+  assign busy_o    = 32'(count) + 32'(new_writers) + 1 > DEPTH;
 
   // Pick free and drain slots
   always_comb begin
