@@ -148,7 +148,7 @@ bind plc_tag_pipe plc_tag_pipe_cover u_cover (
     .s3_early       (s3_early),
     .s3_level       (s3_level),
     .s3_attach_early(s3_attach_early),
-    .attach_level   (u_attach.level_new),
+    .attach_level   (s3_attach_level),
     .order_q        (order_q),
     .s4_valid_q     (s4_valid_q),
     .s4_hold_q      (s4_hold_q),

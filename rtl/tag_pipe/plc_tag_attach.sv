@@ -5,37 +5,36 @@
 module plc_tag_attach
   import plc_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic         [       2:0][7:0] thresh_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic         [         2:0][7:0] thresh_i,
     // allocation in S3
     // Only the address, kind and hint of a request are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                           alloc_i,
-    input  pipe_req_t                      alloc_req_i,
-    input  line_vec_t                      alloc_footprint_i,
-    input  logic                           open_i,
-    input  logic                           s2_fire_i,
+    input  logic                             alloc_i,
+    input  pipe_req_t                        alloc_req_i,
+    input  line_vec_t                        alloc_footprint_i,
+    input  logic                             open_i,
+    input  logic                             room_i,
+    input  logic                             s2_fire_i,
     // candidate in S2
-    input  logic                           s2_access_i,
-    input  pipe_req_t                      s2_req_i,
-    output logic                           s2_attach_o,
+    input  logic                             s2_access_i,
+    input  pipe_req_t                        s2_req_i,
+    output logic                             s2_attach_o,
     // attached request in S3
-    input  pipe_req_t                      s3_req_i,
+    input  pipe_req_t                        s3_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           s3_take_i,
-    output logic                           s3_early_o,
-    output pred_update_t                   s3_update_o,
-    output logic         [SLOT_W-1:0]      s3_offset_o,
-    // new entry as merged so far
-    output state_vec_t                     state_o,
-    output logic         [       1:0]      level_o
+    input  logic                             s3_here_i,
+    input  logic                             s3_take_i,
+    output logic                             s3_early_o,
+    output logic         [         1:0]      s3_level_o,
+    output pred_update_t                     s3_update_o,
+    output logic         [  SLOT_W-1:0]      s3_offset_o,
+    // new entry with the attached request in S3 merged
+    output logic         [HOLD_IDX_W:0]      count_o,
+    output state_vec_t                       state_o,
+    output logic         [         1:0]      level_o
 );
-
-  // Attached requests wait in the hold queue for a placement that itself needs a hold
-  // queue entry, so at most half the queue attaches to one placement. The other entries
-  // hold requests of older operations, which drain without the placement.
-  localparam int unsigned ATTACH_MAX = HOLD_ENTRIES / 2;
 
   logic valid_q;
   logic [HOLD_IDX_W:0] count_q;
@@ -72,8 +71,7 @@ module plc_tag_attach
     line = alloc_i ? alloc_req_i.line : line_q;
     footprint = alloc_i ? alloc_footprint_i : footprint_q;
     count = alloc_i ? '0 : count_q;
-    s2_attach_o = (alloc_i || open_i) && count < (HOLD_IDX_W + 1)'(ATTACH_MAX) &&
-        s2_access_i && s2_req_i.set == set &&
+    s2_attach_o = (alloc_i || open_i) && room_i && s2_access_i && s2_req_i.set == set &&
         s2_req_i.tag == tag && footprint[s2_req_i.line] && s2_req_i.line != line;
   end
 
@@ -88,6 +86,7 @@ module plc_tag_attach
     else if (state_q[s3_req_i.line] == LS_FETCHED) state_new[s3_req_i.line] = LS_CLEAN;
     level_new = level_for(count_of(used_of(state_new)), thresh_i);
     s3_early_o = level_new > level_q;
+    s3_level_o = level_new;
     s3_update_o.key = key_q;
     s3_update_o.used = used_of(state_new);
     below_line = line_vec_t'((SB_LINES'(1) << s3_req_i.line) - SB_LINES'(1));
@@ -119,10 +118,14 @@ module plc_tag_attach
     end
   end
 
-  assign state_o = state_q;
-  assign level_o = level_q;
+  // Merge the attached request in S3 whether or not it leaves S3 now, so the hand-off
+  // never waits for it. Its own take later repeats the same change.
+  assign count_o = count_q;
+  assign state_o = s3_here_i ? state_new : state_q;
+  assign level_o = (s3_here_i && s3_early_o) ? level_new : level_q;
 
   `PLC_ASSERT(a_take_after_alloc, s3_take_i |-> valid_q && !alloc_i)
+  `PLC_ASSERT(a_take_here, s3_take_i |-> s3_here_i)
   `PLC_ASSERT(a_open_after_alloc, open_i |-> valid_q)
   `PLC_ASSERT(
       a_take_own_line,

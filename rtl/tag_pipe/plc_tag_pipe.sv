@@ -81,6 +81,14 @@ module plc_tag_pipe
   localparam int unsigned INDEX_W = $clog2(BANK_SETS);
   localparam int unsigned UPD_RECORDS = 4;
   localparam int unsigned UPD_REC_W = $clog2(UPD_RECORDS);
+  localparam int unsigned PLACES = 2;
+  localparam int unsigned ENTRIES = PLACES + 1;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned DECIDE = PLACES;
+  localparam int unsigned PLACE_W = $clog2(PLACES);
+  // Requests held on a placement in flight wait for its hand-off, so all placements
+  // together keep half of the hold queue free for handed operations.
+  localparam int unsigned ATTACH_MAX = HOLD_ENTRIES / 2;
 
   function automatic logic ranks_ok(input tag_set_t set);
     logic [TAGS-1:0] seen;
@@ -128,12 +136,13 @@ module plc_tag_pipe
   logic s3_struct_q;
   logic s3_miss_q;
   logic s3_attach_q;
+  logic [ENTRY_W-1:0] s3_entry_q;
+  logic [PLACE_W-1:0] s3_place;
   logic s3_resident_q;
   logic [WAY_W-1:0] s3_way_q;
 
   logic s4_valid_q;
   logic s4_hold_q;
-  logic s4_rel_q;
   hold_req_t s4_req_q;
 
   // Stage control
@@ -147,31 +156,40 @@ module plc_tag_pipe
   logic s3_free;
   logic s4_free;
   logic s4_fire;
-  logic dec_start;
-  logic dec_busy;
-  logic dec_done;
   logic s3_writes;
   logic s3_bank_write;
   tag_set_t s3_hit_out;
 
-  // Allocation and placement
+  // Allocation and placement entries
   logic s3_alloc;
   line_vec_t s3_footprint;
-  logic place_busy;
-  logic place_ready;
-  logic place_finish;
-  logic [SET_W-1:0] place_set_idx;
-  logic [WAY_W-1:0] place_owner;
-  logic [SLOT_W-1:0] place_start;
-  logic start_known;
-  logic [SLOT_W-1:0] start_slot;
-  tag_set_t place_layout;
-  tag_set_t place_set;
+  logic [ENTRY_W-1:0] alloc_entry;
+  logic place_free;
+  logic [PLACES-1:0] place_busy;
+  logic [PLACES-1:0] place_ready;
+  logic [PLACES-1:0] place_finish;
+  logic [PLACES-1:0][SET_W-1:0] place_set_idx;
+  logic [PLACES-1:0][WAY_W-1:0] place_owner;
+  logic [PLACES-1:0][SLOT_W-1:0] place_start;
+  logic [PLACES-1:0] start_known;
+  logic [PLACES-1:0][SLOT_W-1:0] start_slot;
+  tag_set_t [PLACES-1:0] place_layout;
+  tag_set_t [PLACES-1:0] place_set;
 
-  // Layout written off the main path, by the placement or by a one-step decision
-  logic off_busy;
-  logic off_open;
-  logic off_finish;
+  // Hand-off order over the placement and decision entries
+  logic [ENTRIES-1:0][ENTRY_W-1:0] turn_q;
+  logic [ENTRY_W:0] turn_count_q;
+  logic [ENTRY_W-1:0] head;
+  logic [PLACE_W-1:0] head_slot;
+  logic head_valid;
+  logic handoff;
+  logic turn_push;
+  logic [ENTRY_W-1:0] turn_entry;
+
+  // Layout written off the main path by the head entry
+  logic [ENTRIES-1:0] entry_busy;
+  logic [ENTRIES-1:0] entry_open;
+  logic [ENTRIES-1:0][SET_W-1:0] entry_set_idx;
   logic [SET_W-1:0] off_set_idx;
   tag_set_t off_set;
 
@@ -192,15 +210,19 @@ module plc_tag_pipe
   // Count the writes that can reach each bank in this cycle
   logic s2_reads;
   logic [BANKS-1:0][1:0] bank_writers;
+  logic [1:0][INDEX_W-1:0] writer_index;
+
+  assign writer_index[0] = s3_req_q.set[SET_W-1:BANK_W];
+  assign writer_index[1] = off_set_idx[SET_W-1:BANK_W];
 
   assign s2_reads = s2_req_q.kind != REQ_MARKER && s2_req_q.kind != REQ_ILLEGAL;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign bank_writers[b] =
-        2'(s3_valid_q && s3_bank_write && s3_req_q.set[BANK_W-1:0] == BANK_W'(b)) +
-        2'(off_busy && off_set_idx[BANK_W-1:0] == BANK_W'(b));
+    assign bank_writers[b][0] = s3_valid_q && s3_bank_write &&
+        s3_req_q.set[BANK_W-1:0] == BANK_W'(b);
+    assign bank_writers[b][1] = head_valid && off_set_idx[BANK_W-1:0] == BANK_W'(b);
     assign bank_rd_en[b] = s1_fire && s1_read && pipe_req_i.set[BANK_W-1:0] == BANK_W'(b);
-    assign bank_place_wr[b] = off_finish && off_set_idx[BANK_W-1:0] == BANK_W'(b);
+    assign bank_place_wr[b] = handoff && off_set_idx[BANK_W-1:0] == BANK_W'(b);
     assign bank_wr_en[b] = bank_place_wr[b] ||
         (s3_fin && s3_bank_write && s3_req_q.set[BANK_W-1:0] == BANK_W'(b));
 
@@ -213,13 +235,13 @@ module plc_tag_pipe
         .rd_index_i(pipe_req_i.set[SET_W-1:BANK_W]),
         .rd_data_o(bank_rd_data[b]),
         .wr_en_i(bank_wr_en[b]),
-        .wr_index_i  (bank_place_wr[b] ? off_set_idx[SET_W-1:BANK_W] :
-                                         s3_req_q.set[SET_W-1:BANK_W]),
+        .wr_index_i(bank_place_wr[b] ? off_set_idx[SET_W-1:BANK_W] : s3_req_q.set[SET_W-1:BANK_W]),
         .wr_data_i(bank_place_wr[b] ? off_set : s3_hit_out),
         .fwd_index_i(s2_req_q.set[SET_W-1:BANK_W]),
         .fwd_hit_o(bank_fwd_hit[b]),
         .fwd_data_o(bank_fwd_data[b]),
-        .writers_i(bank_writers[b]),
+        .writer_valid_i(bank_writers[b]),
+        .writer_index_i(writer_index),
         .busy_o(bank_busy[b])
     );
   end
@@ -229,8 +251,8 @@ module plc_tag_pipe
   logic off_fwd;
   tag_set_t s2_set;
 
-  assign s3_fwd = s3_valid_q && s3_hit_q && s3_req_q.set == s2_req_q.set;
-  assign off_fwd = off_finish && off_set_idx == s2_req_q.set;
+  assign s3_fwd  = s3_valid_q && s3_hit_q && s3_req_q.set == s2_req_q.set;
+  assign off_fwd = handoff && off_set_idx == s2_req_q.set;
 
   always_comb begin
     s2_set = s2_fresh_q ? bank_rd_data[s2_req_q.set[BANK_W-1:0]] : s2_data_q;
@@ -274,45 +296,95 @@ module plc_tag_pipe
   end
 
   // Attach footprint lines to a placement in flight
+  logic [PLACES-1:0] s2_attach_at;
+  logic [PLACES-1:0] attach_early;
+  logic [PLACES-1:0][1:0] attach_level_new;
+  pred_update_t [PLACES-1:0] attach_update;
+  logic [PLACES-1:0][SLOT_W-1:0] attach_offset;
+  logic [PLACES-1:0][HOLD_IDX_W:0] attach_count;
+  state_vec_t [PLACES-1:0] attach_state;
+  logic [PLACES-1:0][1:0] attach_level;
+  logic [HOLD_IDX_W+1:0] attached;
+  logic attach_room;
+  logic [ENTRY_W-1:0] s2_attach_entry;
   logic s3_attach_early;
+  // The level after an attached request is read only by the cover points
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] s3_attach_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   pred_update_t s3_attach_update;
   logic [SLOT_W-1:0] s3_attach_offset;
-  state_vec_t attach_state;
-  logic [1:0] attach_level;
 
-  plc_tag_attach u_attach (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .thresh_i         (cfg_q.thresh),
-      .alloc_i          (s3_alloc),
-      .alloc_req_i      (s3_req_q),
-      .alloc_footprint_i(s3_footprint),
-      .open_i           (place_busy && !place_finish),
-      .s2_fire_i        (s2_fire),
-      .s2_access_i      (s2_access),
-      .s2_req_i         (s2_req_q),
-      .s2_attach_o      (s2_attach),
-      .s3_req_i         (s3_req_q),
-      .s3_take_i        (s3_fin && s3_attach_q),
-      .s3_early_o       (s3_attach_early),
-      .s3_update_o      (s3_attach_update),
-      .s3_offset_o      (s3_attach_offset),
-      .state_o          (attach_state),
-      .level_o          (attach_level)
-  );
-
-  // Merge the attached hits into the layout the placement writes
+  // Count the requests attached to every placement still in flight
   always_comb begin
-    place_set = place_layout;
-    place_set.way[place_owner].state = attach_state;
-    place_set.way[place_owner].level = attach_level;
+    attached = '0;
+    for (int p = 0; p < PLACES; p++) begin
+      if (place_busy[p]) attached = attached + (HOLD_IDX_W + 2)'(attach_count[p]);
+    end
   end
+
+  assign attach_room = attached < (HOLD_IDX_W + 2)'(ATTACH_MAX);
+
+  for (genvar p = 0; p < PLACES; p++) begin : g_attach
+    plc_tag_attach u_attach (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .thresh_i         (cfg_q.thresh),
+        .alloc_i          (s3_alloc && alloc_entry == ENTRY_W'(p)),
+        .alloc_req_i      (s3_req_q),
+        .alloc_footprint_i(s3_footprint),
+        .open_i           (place_busy[p] && !place_finish[p]),
+        .room_i           (attach_room),
+        .s2_fire_i        (s2_fire),
+        .s2_access_i      (s2_access),
+        .s2_req_i         (s2_req_q),
+        .s2_attach_o      (s2_attach_at[p]),
+        .s3_req_i         (s3_req_q),
+        .s3_here_i        (s3_valid_q && s3_attach_q && s3_entry_q == ENTRY_W'(p)),
+        .s3_take_i        (s3_fin && s3_attach_q && s3_entry_q == ENTRY_W'(p)),
+        .s3_early_o       (attach_early[p]),
+        .s3_level_o       (attach_level_new[p]),
+        .s3_update_o      (attach_update[p]),
+        .s3_offset_o      (attach_offset[p]),
+        .count_o          (attach_count[p]),
+        .state_o          (attach_state[p]),
+        .level_o          (attach_level[p])
+    );
+
+    // Merge the attached requests into the layout the entry writes
+    always_comb begin
+      place_set[p] = place_layout[p];
+      place_set[p].way[place_owner[p]].state = attach_state[p];
+      place_set[p].way[place_owner[p]].level = attach_level[p];
+    end
+  end
+
+  always_comb begin
+    s2_attach_entry = '0;
+    for (int p = 0; p < PLACES; p++) begin
+      if (s2_attach_at[p]) s2_attach_entry = ENTRY_W'(p);
+    end
+  end
+
+  assign s2_attach = |s2_attach_at;
+  assign s3_place = PLACE_W'(s3_entry_q);
+  assign s3_attach_early = attach_early[s3_place];
+  assign s3_attach_level = attach_level_new[s3_place];
+  assign s3_attach_update = attach_update[s3_place];
+  assign s3_attach_offset = attach_offset[s3_place];
 
   // Keep a request of a set with a layout still to come in S2, where the layout write
   // reaches it through the forward. In S3 it would carry a stale set.
-  assign s2_wait = s2_reads && !s2_attach &&
-      ((s3_valid_q && s3_struct_q && s3_req_q.set == s2_req_q.set) ||
-       (off_open && off_set_idx == s2_req_q.set));
+  logic s2_held;
+
+  always_comb begin
+    s2_held = s3_valid_q && s3_struct_q && s3_req_q.set == s2_req_q.set;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_open[e] && entry_set_idx[e] == s2_req_q.set) s2_held = 1'b1;
+    end
+  end
+
+  assign s2_wait = s2_reads && !s2_attach && s2_held;
   assign s2_free = !s2_valid_q || s2_fire;
   assign s2_fire = s2_valid_q && s3_free && !s2_wait;
 
@@ -347,8 +419,10 @@ module plc_tag_pipe
 
     s3_slot = s3_set_q.way[s3_way_q].start +
         SLOT_W'(count_of(present_of(s3_set_q.way[s3_way_q].state) & below_line));
-    // An attached request takes its slot once the placement knows its start
-    if (s3_attach_q) s3_slot = start_known ? s3_attach_offset + start_slot : s3_attach_offset;
+    // Give an attached request its offset alone while the start is unknown
+    if (s3_attach_q) begin
+      s3_slot = start_known[s3_place] ? s3_attach_offset + start_slot[s3_place] : s3_attach_offset;
+    end
     s3_near.write = s3_req_q.kind == REQ_WRITE;
     s3_near.set = s3_req_q.set;
     s3_near.slot = s3_slot;
@@ -363,44 +437,109 @@ module plc_tag_pipe
 
   // Predictor lookup ahead of S3
   logic upd_space;
-  logic upd_drained;
   logic upd_push;
   logic upd_push_any;
   logic [TAGS:0] upd_push_valid;
   pred_update_t [TAGS:0] upd_push_update;
   logic [UPD_REC_W-1:0] upd_reserve_idx;
+  logic upd_reserve;
+  logic [TAGS:0] upd_reserve_valid;
+  pred_key_t [TAGS:0] upd_reserve_key;
+  logic [1:0] upd_clash;
+  logic upd_last_valid;
+  pred_update_t upd_last;
   logic s3_fp_ready;
   logic s3_pred_hit;
+  pred_key_t s2_key;
+  pred_key_t s3_key;
+  logic s3_named_s2;
+  logic push_clash;
+  logic push_same;
+  logic reserve_clash;
+  logic s2_clash;
+  logic s2_forward;
+  line_vec_t s2_forward_fp;
+  logic s3_forward;
+
+  assign s2_key = pred_key(s2_req_q.hint, s2_req_q.line);
+  assign s3_key = pred_key(s3_req_q.hint, s3_req_q.line);
+
+  // Name every key a decision leaving S3 can put in its record
+  always_comb begin
+    upd_reserve_valid = '0;
+    upd_reserve_key = '0;
+    upd_reserve_valid[TAGS] = 1'b1;
+    upd_reserve_key[TAGS] = s3_key;
+    for (int i = 0; i < TAGS; i++) begin
+      upd_reserve_valid[i] = s3_set_q.way[i].valid;
+      upd_reserve_key[i]   = s3_set_q.way[i].key;
+    end
+    s3_named_s2 = 1'b0;
+    for (int k = 0; k <= TAGS; k++) begin
+      if (upd_reserve_valid[k] && pred_index(upd_reserve_key[k]) == pred_index(s2_key)) begin
+        s3_named_s2 = 1'b1;
+      end
+    end
+  end
+
+  // Find the youngest update of the history set of the miss in S2. A record that S3 queues
+  // in this cycle is younger than any record already queued.
+  assign push_clash = upd_push_any && pred_index(upd_push_update[TAGS].key) == pred_index(s2_key);
+  assign push_same = upd_push_any && upd_push_update[TAGS].key == s2_key;
+  assign reserve_clash = upd_reserve && s3_named_s2;
+  assign s2_clash = push_clash || reserve_clash || upd_clash[0];
+  assign s2_forward = push_same ||
+      (!push_clash && !reserve_clash && upd_last_valid && upd_last.key == s2_key);
+  assign s2_forward_fp = push_same ? upd_push_update[TAGS].used : upd_last.used;
+  assign s3_forward = upd_last_valid && upd_last.key == s3_key;
 
   plc_tag_lookup u_lookup (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .default_fp_i  (cfg_q.default_fp),
-      .drained_i     (upd_drained),
-      .queued_i      (upd_push_any || s3_alloc || dec_start),
-      .s2_fire_i     (s2_fire),
-      .s2_miss_i     (s2_access && !s2_resident && !s2_attach),
-      .s2_hint_i     (s2_req_q.hint),
-      .s2_line_i     (s2_req_q.line),
-      .s3_miss_i     (s3_valid_q && s3_miss_q),
-      .s3_hint_i     (s3_req_q.hint),
-      .s3_line_i     (s3_req_q.line),
-      .ready_o       (s3_fp_ready),
-      .hit_o         (s3_pred_hit),
-      .footprint_o   (s3_footprint),
-      .lookup_valid_o(pred_lookup_valid_o),
-      .lookup_key_o  (pred_lookup_key_o),
-      .lookup_ready_i(pred_lookup_ready_i),
-      .result_valid_i(pred_result_valid_i),
-      .result_i      (pred_result_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .default_fp_i   (cfg_q.default_fp),
+      .s2_fire_i      (s2_fire),
+      .s2_miss_i      (s2_access && !s2_resident && !s2_attach),
+      .s2_key_i       (s2_key),
+      .s2_clash_i     (s2_clash),
+      .s2_forward_i   (s2_forward),
+      .s2_forward_fp_i(s2_forward_fp),
+      .s3_miss_i      (s3_valid_q && s3_miss_q),
+      .s3_key_i       (s3_key),
+      .s3_line_i      (s3_req_q.line),
+      .s3_clash_i     (upd_clash[1]),
+      .s3_forward_i   (s3_forward),
+      .s3_forward_fp_i(upd_last.used),
+      .ready_o        (s3_fp_ready),
+      .hit_o          (s3_pred_hit),
+      .footprint_o    (s3_footprint),
+      .lookup_valid_o (pred_lookup_valid_o),
+      .lookup_key_o   (pred_lookup_key_o),
+      .lookup_ready_i (pred_lookup_ready_i),
+      .result_valid_i (pred_result_valid_i),
+      .result_i       (pred_result_i)
   );
 
   // Allocate a super-block miss in S3
+  // A block miss in flight allocates its MSHR at its hand-off, so a younger miss waits for
+  // it to keep the allocations in decision order. The miss also waits for an older hit in
+  // S4, whose near access can be to a line that the placement evicts.
+  logic dec_bm_busy;
   logic s3_alloc_base;
   mshr_alloc_t miss_op;
 
-  assign s3_alloc_base = s3_valid_q && s3_miss_q && s3_fp_ready && !place_busy && !dec_busy &&
-      upd_space;
+  always_comb begin
+    place_free  = 1'b0;
+    alloc_entry = '0;
+    for (int p = PLACES - 1; p >= 0; p--) begin
+      if (!place_busy[p]) begin
+        place_free  = 1'b1;
+        alloc_entry = ENTRY_W'(p);
+      end
+    end
+  end
+
+  assign s3_alloc_base = s3_valid_q && s3_miss_q && s3_fp_ready && place_free && !dec_bm_busy &&
+      upd_space && s4_free;
   assign s3_alloc = s3_alloc_base && mshr_ready_i;
 
   always_comb begin
@@ -414,68 +553,96 @@ module plc_tag_pipe
     if (s3_req_q.kind == REQ_WRITE && s3_req_q.full) miss_op.fetch[s3_req_q.line] = 1'b0;
   end
 
-  // Place the super-block miss off the pipeline
-  logic place_group_needed;
-  victim_group_t place_group;
-  hold_req_t place_hold;
-  trace_t place_trace;
-  pipe_events_t place_events;
-  logic place_fill;
-  logic [UPD_REC_W-1:0] place_record;
-  logic [TAGS:0] place_batch_valid;
-  pred_update_t [TAGS:0] place_batch;
+  // Route the victim selector answers to the placements in request order
+  logic [PLACES-1:0][ENTRY_W-1:0] vsel_wait_q;
+  logic [$clog2(PLACES+1)-1:0] vsel_count_q;
+  logic [PLACES-1:0] place_vsel_valid;
+  logic [PLACES-1:0] place_vsel_start;
+  vsel_req_t [PLACES-1:0] place_vsel_req;
 
-  plc_tag_place #(
-      .REC_W(UPD_REC_W)
-  ) u_place (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (s3_alloc),
-      .req_i         (s3_req_q),
-      .set_i         (s3_set_q),
-      .footprint_i   (s3_footprint),
-      .pred_hit_i    (s3_pred_hit),
-      .policy_i      (cfg_q.policy),
-      .thresh_i      (cfg_q.thresh),
-      .mshr_i        (mshr_alloc_idx_i),
-      .record_i      (upd_reserve_idx),
-      .order_i       (order_q),
-      .busy_o        (place_busy),
-      .set_idx_o     (place_set_idx),
-      .vsel_valid_o  (vsel_valid_o),
-      .vsel_req_o    (vsel_req_o),
-      .vsel_valid_i  (vsel_valid_i),
-      .vsel_result_i (vsel_result_i),
-      .ready_o       (place_ready),
-      .finish_i      (place_finish),
-      .set_o         (place_layout),
-      .owner_o       (place_owner),
-      .mshr_o        (place_mshr_o),
-      .place_o       (place_start),
-      .start_known_o (start_known),
-      .start_slot_o  (start_slot),
-      .group_needed_o(place_group_needed),
-      .group_o       (place_group),
-      .hold_o        (place_hold),
-      .trace_o       (place_trace),
-      .events_o      (place_events),
-      .fill_o        (place_fill),
-      .record_o      (place_record),
-      .batch_valid_o (place_batch_valid),
-      .batch_o       (place_batch)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vsel_count_q <= '0;
+    end else begin
+      vsel_count_q <= vsel_count_q + ($clog2(PLACES + 1))'(s3_alloc) -
+          ($clog2(PLACES + 1))'(vsel_valid_i);
+    end
+  end
 
-  // The placement finishes in one cycle: bank write, victim group, held request, update
-  // batch and placement message. It has the bank port and the hold output first, and it
-  // waits for an attached request in S3 so that the layout it writes includes that hit.
-  logic s4_holding;
+  always_ff @(posedge clk_i) begin
+    if (vsel_valid_i) begin
+      for (int i = 0; i < PLACES - 1; i++) vsel_wait_q[i] <= vsel_wait_q[i+1];
+    end
+    if (s3_alloc) vsel_wait_q[vsel_count_q-($clog2(PLACES+1))'(vsel_valid_i)] <= alloc_entry;
+  end
 
-  assign place_finish = place_ready && !s4_holding && !(s3_valid_q && s3_attach_q) &&
-      hold_ready_i && (!place_group_needed || group_ready_i);
-  assign place_valid_o = place_finish;
-  assign place_start_o = place_start;
+  assign vsel_valid_o = |place_vsel_start;
+  assign vsel_req_o   = place_vsel_req[PLACE_W'(alloc_entry)];
+
+  // Place super-block misses off the pipeline
+  logic [PLACES-1:0] place_group_needed;
+  victim_group_t [PLACES-1:0] place_group;
+  hold_req_t [PLACES-1:0] place_hold;
+  trace_t [PLACES-1:0] place_trace;
+  pipe_events_t [PLACES-1:0] place_events;
+  logic [PLACES-1:0] place_fill;
+  logic [PLACES-1:0][UPD_REC_W-1:0] place_record;
+  logic [PLACES-1:0][TAGS:0] place_batch_valid;
+  pred_update_t [PLACES-1:0][TAGS:0] place_batch;
+  logic [PLACES-1:0][MSHR_W-1:0] place_mshr;
+  logic [PLACES-1:0][31:0] place_order;
+
+  for (genvar p = 0; p < PLACES; p++) begin : g_place
+    assign place_vsel_valid[p] = vsel_valid_i && vsel_wait_q[0] == ENTRY_W'(p);
+    assign place_finish[p] = handoff && head == ENTRY_W'(p);
+
+    plc_tag_place #(
+        .REC_W(UPD_REC_W)
+    ) u_place (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .start_i       (s3_alloc && alloc_entry == ENTRY_W'(p)),
+        .req_i         (s3_req_q),
+        .set_i         (s3_set_q),
+        .footprint_i   (s3_footprint),
+        .pred_hit_i    (s3_pred_hit),
+        .policy_i      (cfg_q.policy),
+        .thresh_i      (cfg_q.thresh),
+        .mshr_i        (mshr_alloc_idx_i),
+        .record_i      (upd_reserve_idx),
+        .order_i       (order_q),
+        .busy_o        (place_busy[p]),
+        .set_idx_o     (place_set_idx[p]),
+        .vsel_valid_o  (place_vsel_start[p]),
+        .vsel_req_o    (place_vsel_req[p]),
+        .vsel_valid_i  (place_vsel_valid[p]),
+        .vsel_result_i (vsel_result_i),
+        .ready_o       (place_ready[p]),
+        .finish_i      (place_finish[p]),
+        .set_o         (place_layout[p]),
+        .owner_o       (place_owner[p]),
+        .mshr_o        (place_mshr[p]),
+        .place_o       (place_start[p]),
+        .start_known_o (start_known[p]),
+        .start_slot_o  (start_slot[p]),
+        .group_needed_o(place_group_needed[p]),
+        .group_o       (place_group[p]),
+        .hold_o        (place_hold[p]),
+        .trace_o       (place_trace[p]),
+        .events_o      (place_events[p]),
+        .fill_o        (place_fill[p]),
+        .record_o      (place_record[p]),
+        .batch_valid_o (place_batch_valid[p]),
+        .batch_o       (place_batch[p])
+    );
+
+    assign place_order[p] = place_trace[p].order;
+  end
 
   // Decide block misses, maintenance and repair steps in one step
+  logic dec_start;
+  logic dec_busy;
+  logic dec_done;
   logic dec_finish;
   // Only the set, kind and repair fields of the request in flight are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -529,60 +696,120 @@ module plc_tag_pipe
       .batch_o       (dec_batch)
   );
 
-  // Hand-off of a decision
+  // A one-step decision leaves S3 once the decision entry is free. It waits until no older
+  // request is left in S4, so that an older hit's near access to the set goes out ahead of
+  // the decision's own near operations. A maintenance step also waits for the placements
+  // in flight, because its trace is the only record of its place in the acceptance order
+  // and must not queue behind a placement that waits for a victim group.
   logic dec_free;
-  logic dec_mshr_ok;
-  logic dec_group_ok;
-  logic dec_hold_ok;
+  logic dec_behind_place;
 
-  // A one-step decision leaves S3 once the placement in flight is done, so that traces,
-  // set chain entries and the hold output stay in decision order. It also waits until no
-  // older request is left in S4, so that an older hit's near access to the set goes out
-  // ahead of the decision's own near operations.
+  assign dec_bm_busy = dec_busy && (dec_req.kind == REQ_READ || dec_req.kind == REQ_WRITE);
   assign dec_free = !dec_busy || dec_finish;
-  assign dec_start = s3_valid_q && s3_struct_q && !s3_miss_q && dec_free && !place_busy &&
-      upd_space && s4_free;
-  assign dec_mshr_ok = !dec_mshr_needed || mshr_ready_i;
-  assign dec_group_ok = !dec_group_needed || group_ready_i;
-  assign dec_hold_ok = !dec_hold_needed || (hold_ready_i && !s4_holding);
-  // Raise the three hand-offs only together, once every receiver is ready, so none of them
-  // is ever left waiting on a withdrawn decision. No receiver's ready depends on its valid.
-  assign dec_finish = dec_done && dec_mshr_ok && dec_group_ok && dec_hold_ok;
-  assign mshr_valid_o = s3_alloc || (dec_finish && dec_mshr_needed);
-  assign mshr_alloc_o = dec_busy ? dec_mshr : miss_op;
-  assign mshr_defer_o = !dec_busy;
-  assign group_valid_o = (place_finish && place_group_needed) || (dec_finish && dec_group_needed);
-  assign group_o = place_busy ? place_group : dec_group;
+  assign dec_behind_place = s3_req_q.kind == REQ_MAINT && place_busy != '0;
+  assign dec_start = s3_valid_q && s3_struct_q && !s3_miss_q && dec_free && upd_space && s4_free &&
+      !dec_behind_place;
+  assign dec_finish = handoff && head == ENTRY_W'(DECIDE);
 
   always_ff @(posedge clk_i) begin
     if (dec_start) dec_record_q <= upd_reserve_idx;
   end
 
-  // Off-path layout write
-  assign off_busy = place_busy || dec_busy;
-  assign off_finish = place_finish || dec_finish;
-  assign off_open = off_busy && !off_finish;
-  assign off_set_idx = place_busy ? place_set_idx : dec_req.set;
-  assign off_set = place_busy ? place_set : dec_set;
+  // Entries and their sets
+  always_comb begin
+    for (int p = 0; p < PLACES; p++) begin
+      entry_busy[p] = place_busy[p];
+      entry_set_idx[p] = place_set_idx[p];
+    end
+    entry_busy[DECIDE] = dec_busy;
+    entry_set_idx[DECIDE] = dec_req.set;
+    for (int e = 0; e < ENTRIES; e++)
+    entry_open[e] = entry_busy[e] && !(handoff && head == ENTRY_W'(e));
+  end
+
+  // Queue the entries in the order they leave S3
+  assign turn_push  = s3_alloc || dec_start;
+  assign turn_entry = s3_alloc ? alloc_entry : ENTRY_W'(DECIDE);
+  assign head       = turn_q[0];
+  assign head_valid = turn_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_count_q <= '0;
+    end else begin
+      turn_count_q <= turn_count_q + (ENTRY_W + 1)'(turn_push) - (ENTRY_W + 1)'(handoff);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handoff) begin
+      for (int i = 0; i < ENTRIES - 1; i++) turn_q[i] <= turn_q[i+1];
+    end
+    if (turn_push) turn_q[turn_count_q-(ENTRY_W+1)'(handoff)] <= turn_entry;
+  end
+
+  // Hand off the head entry once every receiver it needs is ready. No receiver's ready
+  // depends on its valid, so a hand-off is never raised and then withdrawn.
+  logic head_place;
+  logic head_ready;
+  logic head_group_needed;
+  logic head_hold_needed;
+  logic head_mshr_needed;
+  logic s4_holding;
+
+  assign head_place = head != ENTRY_W'(DECIDE);
+  assign head_slot  = PLACE_W'(head);
+
+  always_comb begin
+    if (head_place) begin
+      head_ready = place_ready[head_slot];
+      head_group_needed = place_group_needed[head_slot];
+      head_hold_needed = 1'b1;
+      head_mshr_needed = 1'b0;
+      off_set_idx = place_set_idx[head_slot];
+      off_set = place_set[head_slot];
+    end else begin
+      head_ready = dec_done;
+      head_group_needed = dec_group_needed;
+      head_hold_needed = dec_hold_needed;
+      head_mshr_needed = dec_mshr_needed;
+      off_set_idx = dec_req.set;
+      off_set = dec_set;
+    end
+  end
+
+  assign handoff = head_valid && head_ready &&
+      (!head_mshr_needed || mshr_ready_i) &&
+      (!head_group_needed || group_ready_i) &&
+      (!head_hold_needed || (hold_ready_i && !s4_holding));
+
+  assign mshr_valid_o = s3_alloc || (dec_finish && dec_mshr_needed);
+  assign mshr_alloc_o = dec_bm_busy ? dec_mshr : miss_op;
+  assign mshr_defer_o = !dec_bm_busy;
+  assign group_valid_o = handoff && head_group_needed;
+  assign group_o = head_place ? place_group[head_slot] : dec_group;
+  assign place_valid_o = handoff && head_place;
+  assign place_mshr_o = place_mshr[head_slot];
+  assign place_start_o = place_start[head_slot];
 
   // S3 completion
-  // A hit waits while an off-path layout writes its bank. It stays out of S4 while the
-  // placement waits for the hold output, and while a decision waits for the hold output
-  // that S4 has.
+  // A hit waits while the head entry writes its bank. Hits and attached requests stay out
+  // of S4 while the head entry waits only for the hold output that S4 has, so S4 drains
+  // and the entry goes next.
+  logic hold_blocked;
   logic hit_blocked;
 
-  assign hit_blocked =
-      (place_ready && (!place_finish ||
-                       place_set_idx[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0])) ||
-      (dec_finish && dec_req.set[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0]) ||
-      (dec_done && !dec_finish && dec_hold_needed && s4_holding);
+  assign hold_blocked = head_valid && head_ready && head_hold_needed && s4_holding;
+  assign hit_blocked = hold_blocked ||
+      (handoff && off_set_idx[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0]);
   assign s3_writes = s3_hit_q || s3_struct_q;
   assign s3_bank_write = s3_hit_q;
 
   always_comb begin
     if (s3_hit_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_early) && !hit_blocked;
-    else if (s3_attach_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_attach_early);
-    else if (s3_miss_q) s3_fin = s3_alloc;
+    else if (s3_attach_q) begin
+      s3_fin = s3_valid_q && s4_free && (upd_space || !s3_attach_early) && !hold_blocked;
+    end else if (s3_miss_q) s3_fin = s3_alloc;
     else if (s3_struct_q) s3_fin = dec_start;
     else s3_fin = s3_valid_q;
   end
@@ -605,6 +832,7 @@ module plc_tag_pipe
       s3_struct_q   <= s2_struct && !s2_attach;
       s3_miss_q     <= s2_access && !s2_resident && !s2_attach;
       s3_attach_q   <= s2_attach;
+      s3_entry_q    <= s2_attach_entry;
       s3_resident_q <= s2_resident;
       s3_way_q      <= s2_way;
     end
@@ -639,8 +867,7 @@ module plc_tag_pipe
   logic s4_error;
 
   assign s4_hold = s4_hold_q && mshr_busy_i[s4_req_q.mshr];
-  // An attached request waits in S4 until its slot is known
-  assign s4_holding = s4_valid_q && s4_hold && !s4_rel_q;
+  assign s4_holding = s4_valid_q && s4_hold;
   assign s4_error = !s4_req_q.full && (s4_req_q.failed || s4_failed_i);
   assign s4_query_o = '{sb: s4_req_q.sb, line: s4_req_q.line};
 
@@ -652,18 +879,18 @@ module plc_tag_pipe
     fail_o.index = s4_req_q.req.index;
     hold_valid_o = s4_holding;
     hold_req_o   = s4_req_q;
-    if (place_ready && !s4_holding) begin
-      hold_valid_o = place_finish;
-      hold_req_o   = place_hold;
-    end else if (dec_done && !s4_holding) begin
-      hold_valid_o = dec_finish && dec_hold_needed;
-      hold_req_o = dec_hold;
-      hold_req_o.mshr = mshr_alloc_idx_i;
+    if (!s4_holding && head_valid) begin
+      hold_valid_o = handoff && head_hold_needed;
+      if (head_place) begin
+        hold_req_o = place_hold[head_slot];
+      end else begin
+        hold_req_o = dec_hold;
+        hold_req_o.mshr = mshr_alloc_idx_i;
+      end
     end
   end
 
-  assign s4_fire = s4_valid_q &&
-      (s4_hold ? (hold_ready_i && !s4_rel_q) : (s4_error || near_ready_i));
+  assign s4_fire = s4_valid_q && (s4_hold ? hold_ready_i : (s4_error || near_ready_i));
   assign s4_free = !s4_valid_q || s4_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -674,21 +901,10 @@ module plc_tag_pipe
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_rel_q <= 1'b0;
-    end else if (s4_free && s3_fin && (s3_hit_q || s3_attach_q)) begin
-      s4_rel_q <= s3_attach_q && !start_known;
-    end else if (s4_rel_q && start_known) begin
-      s4_rel_q <= 1'b0;
-    end
-  end
-
   // Drop the hold for good once its MSHR has retired. A stalled request must not see the
   // index again when a younger decision reallocates it, because that operation never
   // moves the request's line.
   always_ff @(posedge clk_i) begin
-    if (s4_rel_q && start_known) s4_req_q.req.slot <= s4_req_q.req.slot + start_slot;
     if (s4_valid_q && !mshr_busy_i[s4_req_q.mshr]) s4_hold_q <= 1'b0;
     if (s4_free && s3_fin && (s3_hit_q || s3_attach_q)) begin
       s4_hold_q       <= cam_result_i.hit;
@@ -698,6 +914,7 @@ module plc_tag_pipe
       s4_req_q.line   <= s3_req_q.line;
       s4_req_q.full   <= s3_req_q.kind == REQ_WRITE && s3_req_q.full;
       s4_req_q.failed <= cam_result_i.failed;
+      s4_req_q.rel    <= s3_attach_q && !start_known[s3_place];
     end
   end
 
@@ -710,6 +927,11 @@ module plc_tag_pipe
   // Predictor updates
   // Every structural decision reserves its record when it leaves S3, and the placement
   // or the decision fills it.
+  logic place_fill_any;
+  logic [UPD_REC_W-1:0] place_fill_record;
+  logic [TAGS:0] place_fill_valid;
+  pred_update_t [TAGS:0] place_fill_batch;
+
   always_comb begin
     upd_push = s3_fin && (s3_bank_write || s3_attach_q);
     upd_push_valid = '0;
@@ -725,27 +947,53 @@ module plc_tag_pipe
     end
   end
 
+  // Pick the one placement that fills its record in this cycle
+  always_comb begin
+    place_fill_any    = |place_fill;
+    place_fill_record = '0;
+    place_fill_valid  = '0;
+    place_fill_batch  = '0;
+    for (int p = 0; p < PLACES; p++) begin
+      if (place_fill[p]) begin
+        place_fill_record = place_record[p];
+        place_fill_valid  = place_batch_valid[p];
+        place_fill_batch  = place_batch[p];
+      end
+    end
+  end
+
   assign upd_push_any = upd_push && upd_push_valid != '0;
+  assign upd_reserve  = s3_alloc || dec_start;
 
   plc_tag_updates #(
-      .RECORDS(UPD_RECORDS)
+      .RECORDS(UPD_RECORDS),
+      .QUERIES(2)
   ) u_updates (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_i        (upd_push),
-      .push_valid_i  (upd_push_valid),
-      .push_update_i (upd_push_update),
-      .reserve_i     (s3_alloc || dec_start),
-      .reserve_idx_o (upd_reserve_idx),
-      .fill_i        (place_fill || dec_finish),
-      .fill_idx_i    (dec_finish ? dec_record_q : place_record),
-      .fill_valid_i  (dec_finish ? dec_batch_valid : place_batch_valid),
-      .fill_update_i (dec_finish ? dec_batch : place_batch),
-      .space_o       (upd_space),
-      .drained_o     (upd_drained),
-      .update_valid_o(pred_update_valid_o),
-      .update_o      (pred_update_o),
-      .update_ready_i(pred_update_ready_i)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .push_i             (upd_push),
+      .push_valid_i       (upd_push_valid),
+      .push_update_i      (upd_push_update),
+      .reserve_i          (upd_reserve),
+      .reserve_valid_i    (upd_reserve_valid),
+      .reserve_key_i      (upd_reserve_key),
+      .reserve_idx_o      (upd_reserve_idx),
+      .place_fill_i       (place_fill_any),
+      .place_fill_idx_i   (place_fill_record),
+      .place_fill_valid_i (place_fill_valid),
+      .place_fill_update_i(place_fill_batch),
+      .dec_fill_i         (dec_finish),
+      .dec_fill_idx_i     (dec_record_q),
+      .dec_fill_valid_i   (dec_batch_valid),
+      .dec_fill_update_i  (dec_batch),
+      .query_index_i      ({pred_index(s3_key), pred_index(s2_key)}),
+      .clash_o            (upd_clash),
+      .last_valid_o       (upd_last_valid),
+      .last_update_o      (upd_last),
+      .space_o            (upd_space),
+      .update_valid_o     (pred_update_valid_o),
+      .update_o           (pred_update_o),
+      .update_ready_i     (pred_update_ready_i)
   );
 
   // Counters, trace and debug
@@ -765,7 +1013,7 @@ module plc_tag_pipe
       maint_last_q  <= 1'b0;
     end else begin
       events_q      <= events_d;
-      trace_valid_q <= place_finish || dec_finish;
+      trace_valid_q <= handoff;
       dbg_valid_q   <= s3_fin && s3_req_q.kind == REQ_DEBUG;
       maint_last_q  <= dec_finish && dec_req.kind == REQ_MAINT && dec_req.maint_last;
     end
@@ -773,17 +1021,12 @@ module plc_tag_pipe
 
   always_comb begin
     events_d = '0;
-    if (dec_finish) events_d = dec_events;
-    if (place_finish) events_d = place_events;
+    if (handoff) events_d = head_place ? place_events[head_slot] : dec_events;
     if (s3_fin && (s3_hit_q || s3_attach_q)) events_d.hit = 1'b1;
   end
 
   always_ff @(posedge clk_i) begin
-    if (place_finish) begin
-      trace_q <= place_trace;
-    end else if (dec_finish) begin
-      trace_q <= dec_trace;
-    end
+    if (handoff) trace_q <= head_place ? place_trace[head_slot] : dec_trace;
     if (s3_fin && s3_req_q.kind == REQ_DEBUG) begin
       dbg_data_q.entry <= s3_set_q.way[s3_req_q.dbg_way];
       dbg_data_q.rank  <= s3_set_q.rank[s3_req_q.dbg_way];
@@ -797,28 +1040,75 @@ module plc_tag_pipe
   assign dbg_data_o    = dbg_data_q;
   assign maint_last_o  = maint_last_q;
 
+  // Check the entries against each other
+  function automatic logic sets_apart(input logic [ENTRIES-1:0] busy,
+                                      input logic [ENTRIES-1:0][SET_W-1:0] set);
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (busy[i] && busy[j] && set[i] == set[j]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic set_taken(input logic [ENTRIES-1:0] busy,
+                                     input logic [ENTRIES-1:0][SET_W-1:0] set,
+                                     input logic [SET_W-1:0] index);
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (busy[i] && set[i] == index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Order of the last hand-off
+  logic handed_q;
+  logic [31:0] handed_order_q;
+  logic [31:0] head_order;
+  logic [ENTRIES-1:0] queued;
+
+  assign head_order = head_place ? place_order[head_slot] : dec_trace.order;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) handed_q <= 1'b0;
+    else if (handoff) handed_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handoff) handed_order_q <= head_order;
+  end
+
+  always_comb begin
+    queued = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (32'(i) < 32'(turn_count_q)) queued[turn_q[i]] = 1'b1;
+    end
+  end
+
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> $stable(near_req_o))
   `PLC_ASSERT(a_near_kept, near_valid_o && !near_ready_i |=> near_valid_o)
   `PLC_ASSERT(a_s4_hold_stable, s4_holding && !hold_ready_i |=> s4_valid_q && $stable(hold_req_o))
   `PLC_ASSERT(a_s4_hold_withdrawn,
               s4_holding && !hold_ready_i ##1 !s4_hold |-> !mshr_busy_i[s4_req_q.mshr])
-  `PLC_ASSERT(a_s4_rel_held, s4_valid_q && s4_rel_q |-> s4_hold)
-  `PLC_ASSERT(a_attach_held, s3_valid_q && s3_attach_q |-> cam_result_i.hit)
+  `PLC_ASSERT(a_s4_rel_held, s4_valid_q && s4_req_q.rel |-> s4_hold)
+  `PLC_ASSERT(a_attach_held, s3_valid_q && s3_attach_q && place_busy[s3_place] |-> cam_result_i.hit)
   `PLC_ASSERT(a_attach_not_resident, s2_attach |-> !s2_resident)
+  `PLC_ASSERT(a_attach_one_entry, $onehot0(s2_attach_at))
+  `PLC_ASSERT(a_attach_limit, attached <= (HOLD_IDX_W + 2)'(ATTACH_MAX))
   `PLC_ASSERT(a_one_class, s3_valid_q |-> !(s3_hit_q && s3_struct_q))
   `PLC_ASSERT(a_ranks_unique, s3_fin && s3_bank_write |-> ranks_ok(s3_hit_out))
   `PLC_ASSERT(a_dec_ranks_unique, dec_finish |-> ranks_ok(dec_set))
-  `PLC_ASSERT(a_place_ranks_unique, place_finish |-> ranks_ok(place_set))
+  `PLC_ASSERT(a_place_ranks_unique, place_valid_o |-> ranks_ok(off_set))
   `PLC_ASSERT(a_single_tag_match, s2_valid_q && s2_access |-> $onehot0(s2_match))
   `PLC_ASSERT(a_no_accept_in_init, init_busy_q |-> !pipe_ready_o)
   `PLC_ASSERT(a_hand_together, mshr_valid_o && mshr_ready_i |-> dec_finish || s3_alloc)
-  `PLC_ASSERT(a_group_together, group_valid_o && group_ready_i |-> dec_finish || place_finish)
-  `PLC_ASSERT(a_place_not_with_decision, !(place_busy && dec_finish))
-  `PLC_ASSERT(a_place_set_held,
-              place_busy && s3_valid_q && s3_writes |-> s3_req_q.set != place_set_idx)
-  `PLC_ASSERT(a_dec_set_held,
-              dec_busy && s3_valid_q && s3_writes |-> s3_req_q.set != dec_req.set)
-  `PLC_ASSERT(a_dec_not_with_alloc, !(dec_busy && s3_alloc))
-  `PLC_ASSERT(a_dec_start_alone, !(dec_start && place_busy))
+  `PLC_ASSERT(a_group_together, group_valid_o && group_ready_i |-> handoff)
+  `PLC_ASSERT(a_entry_sets_apart, sets_apart(entry_busy, entry_set_idx))
+  `PLC_ASSERT(a_entry_set_held, s3_valid_q && s3_writes |-> !set_taken(entry_busy, entry_set_idx,
+                                                                       s3_req_q.set))
+  `PLC_ASSERT(a_queued_busy, queued == entry_busy)
+  `PLC_ASSERT(a_handoff_in_order, handoff && handed_q |-> head_order >= handed_order_q)
+  `PLC_ASSERT(a_dec_not_with_alloc, !(dec_bm_busy && s3_alloc))
+  `PLC_ASSERT(a_one_start, !(s3_alloc && dec_start))
+  `PLC_ASSERT(a_vsel_for_place, vsel_valid_i |-> vsel_count_q != '0)
 
 endmodule

@@ -301,8 +301,9 @@ module plc_tag_place
   assign owner_o        = owner_q;
   assign mshr_o         = mshr_q;
   assign place_o        = place_q;
-  // Give the start slot in the cycle the selector answers, ahead of the layout
-  assign start_known_o  = layout_en || state_q == DONE;
+  // Give the start slot in the cycle the selector answers, ahead of the layout. It stays
+  // known after the hand-off until the next allocation.
+  assign start_known_o  = layout_en || state_q != SELECT;
   assign start_slot_o   = layout_en ? vsel_result_i.place : place_q;
   assign group_needed_o = group_needed_q;
   assign group_o        = group_q;
