@@ -15,6 +15,7 @@ module plc_tag_attach
     input  pipe_req_t                        alloc_req_i,
     input  line_vec_t                        alloc_footprint_i,
     input  logic                             open_i,
+    input  logic                             linked_i,
     input  logic                             room_i,
     input  logic                             s2_fire_i,
     // candidate in S2
@@ -71,7 +72,7 @@ module plc_tag_attach
     line = alloc_i ? alloc_req_i.line : line_q;
     footprint = alloc_i ? alloc_footprint_i : footprint_q;
     count = alloc_i ? '0 : count_q;
-    s2_attach_o = (alloc_i || open_i) && room_i && s2_access_i && s2_req_i.set == set &&
+    s2_attach_o = (alloc_i || open_i) && linked_i && room_i && s2_access_i && s2_req_i.set == set &&
         s2_req_i.tag == tag && footprint[s2_req_i.line] && s2_req_i.line != line;
   end
 

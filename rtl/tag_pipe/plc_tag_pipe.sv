@@ -161,6 +161,7 @@ module plc_tag_pipe
   tag_set_t s3_hit_out;
 
   // Allocation and placement entries
+  logic s3_start;
   logic s3_alloc;
   line_vec_t s3_footprint;
   logic [ENTRY_W-1:0] alloc_entry;
@@ -330,10 +331,11 @@ module plc_tag_pipe
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .thresh_i         (cfg_q.thresh),
-        .alloc_i          (s3_alloc && alloc_entry == ENTRY_W'(p)),
+        .alloc_i          (s3_start && alloc_entry == ENTRY_W'(p)),
         .alloc_req_i      (s3_req_q),
         .alloc_footprint_i(s3_footprint),
         .open_i           (place_busy[p] && !place_finish[p]),
+        .linked_i         (place_linked[p]),
         .room_i           (attach_room),
         .s2_fire_i        (s2_fire),
         .s2_access_i      (s2_access),
@@ -519,12 +521,11 @@ module plc_tag_pipe
       .result_i       (pred_result_i)
   );
 
-  // Allocate a super-block miss in S3
-  // A block miss in flight allocates its MSHR at its hand-off, so a younger miss waits for
-  // it to keep the allocations in decision order. The miss also waits for an older hit in
-  // S4, whose near access can be to a line that the placement evicts.
+  // Start a super-block miss in S3
+  // The miss waits for an older hit in S4, whose near access can be to a line that the
+  // placement evicts. It takes its MSHR at once unless an older entry has none yet.
   logic dec_bm_busy;
-  logic s3_alloc_base;
+  logic unlinked;
   mshr_alloc_t miss_op;
 
   always_comb begin
@@ -538,9 +539,8 @@ module plc_tag_pipe
     end
   end
 
-  assign s3_alloc_base = s3_valid_q && s3_miss_q && s3_fp_ready && place_free && !dec_bm_busy &&
-      upd_space && s4_free;
-  assign s3_alloc = s3_alloc_base && mshr_ready_i;
+  assign s3_start = s3_valid_q && s3_miss_q && s3_fp_ready && place_free && upd_space && s4_free;
+  assign s3_alloc = s3_start && !unlinked && mshr_ready_i;
 
   always_comb begin
     miss_op = '0;
@@ -551,6 +551,60 @@ module plc_tag_pipe
     miss_op.fetch = s3_footprint;
     miss_op.line = s3_req_q.line;
     if (s3_req_q.kind == REQ_WRITE && s3_req_q.full) miss_op.fetch[s3_req_q.line] = 1'b0;
+  end
+
+  // Link a started placement to its MSHR later
+  // A block miss takes its MSHR only at its hand-off, so a placement that starts behind it
+  // keeps its allocation until every older entry has an MSHR. The allocations then stay in
+  // decision order while S3 moves on.
+  logic [PLACES-1:0] linked_q;
+  mshr_alloc_t [PLACES-1:0] link_op_q;
+  logic [PLACES-1:0] link;
+  logic [PLACES-1:0] place_linked;
+  logic link_any;
+  logic [PLACE_W-1:0] link_slot;
+
+  always_comb begin
+    logic blocked;
+    link = '0;
+    blocked = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (32'(i) < 32'(turn_count_q) && !blocked) begin
+        if (turn_q[i] == ENTRY_W'(DECIDE)) begin
+          blocked = dec_bm_busy;
+        end else if (!linked_q[PLACE_W'(turn_q[i])]) begin
+          link[PLACE_W'(turn_q[i])] = mshr_ready_i;
+          blocked = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    unlinked  = dec_bm_busy;
+    link_any  = |link;
+    link_slot = '0;
+    for (int p = 0; p < PLACES; p++) begin
+      if (place_busy[p] && !linked_q[p]) unlinked = 1'b1;
+      if (link[p]) link_slot = PLACE_W'(p);
+      place_linked[p] = (s3_start && alloc_entry == ENTRY_W'(p)) ? s3_alloc :
+          linked_q[p] || link[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      linked_q <= '0;
+    end else begin
+      for (int p = 0; p < PLACES; p++) begin
+        if (s3_start && alloc_entry == ENTRY_W'(p)) linked_q[p] <= s3_alloc;
+        else if (link[p]) linked_q[p] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_start) link_op_q[PLACE_W'(alloc_entry)] <= miss_op;
   end
 
   // Route the victim selector answers to the placements in request order
@@ -564,7 +618,7 @@ module plc_tag_pipe
     if (!rst_ni) begin
       vsel_count_q <= '0;
     end else begin
-      vsel_count_q <= vsel_count_q + ($clog2(PLACES + 1))'(s3_alloc) -
+      vsel_count_q <= vsel_count_q + ($clog2(PLACES + 1))'(s3_start) -
           ($clog2(PLACES + 1))'(vsel_valid_i);
     end
   end
@@ -573,7 +627,7 @@ module plc_tag_pipe
     if (vsel_valid_i) begin
       for (int i = 0; i < PLACES - 1; i++) vsel_wait_q[i] <= vsel_wait_q[i+1];
     end
-    if (s3_alloc) vsel_wait_q[vsel_count_q-($clog2(PLACES+1))'(vsel_valid_i)] <= alloc_entry;
+    if (s3_start) vsel_wait_q[vsel_count_q-($clog2(PLACES+1))'(vsel_valid_i)] <= alloc_entry;
   end
 
   assign vsel_valid_o = |place_vsel_start;
@@ -601,13 +655,14 @@ module plc_tag_pipe
     ) u_place (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .start_i       (s3_alloc && alloc_entry == ENTRY_W'(p)),
+        .start_i       (s3_start && alloc_entry == ENTRY_W'(p)),
         .req_i         (s3_req_q),
         .set_i         (s3_set_q),
         .footprint_i   (s3_footprint),
         .pred_hit_i    (s3_pred_hit),
         .policy_i      (cfg_q.policy),
         .thresh_i      (cfg_q.thresh),
+        .link_i        ((s3_alloc && alloc_entry == ENTRY_W'(p)) || link[p]),
         .mshr_i        (mshr_alloc_idx_i),
         .record_i      (upd_reserve_idx),
         .order_i       (order_q),
@@ -698,17 +753,19 @@ module plc_tag_pipe
 
   // A one-step decision leaves S3 once the decision entry is free. It waits until no older
   // request is left in S4, so that an older hit's near access to the set goes out ahead of
-  // the decision's own near operations. A maintenance step also waits for the placements
-  // in flight, because its trace is the only record of its place in the acceptance order
-  // and must not queue behind a placement that waits for a victim group.
+  // the decision's own near operations.
+  // A maintenance step leaves only when no other entry is busy and a victim group is free.
+  // Its trace is the only record of its place in the acceptance order, and with nothing
+  // ahead of it and its group free it hands off within two cycles.
   logic dec_free;
-  logic dec_behind_place;
+  logic dec_maint_wait;
 
   assign dec_bm_busy = dec_busy && (dec_req.kind == REQ_READ || dec_req.kind == REQ_WRITE);
   assign dec_free = !dec_busy || dec_finish;
-  assign dec_behind_place = s3_req_q.kind == REQ_MAINT && place_busy != '0;
-  assign dec_start = s3_valid_q && s3_struct_q && !s3_miss_q && dec_free && upd_space && s4_free &&
-      !dec_behind_place;
+  assign dec_maint_wait = s3_req_q.kind == REQ_MAINT && (place_busy != '0 || dec_busy ||
+      !group_ready_i);
+  assign dec_start = s3_valid_q && s3_struct_q && !s3_miss_q && dec_free && upd_space &&
+      !dec_maint_wait && s4_free;
   assign dec_finish = handoff && head == ENTRY_W'(DECIDE);
 
   always_ff @(posedge clk_i) begin
@@ -728,8 +785,8 @@ module plc_tag_pipe
   end
 
   // Queue the entries in the order they leave S3
-  assign turn_push  = s3_alloc || dec_start;
-  assign turn_entry = s3_alloc ? alloc_entry : ENTRY_W'(DECIDE);
+  assign turn_push  = s3_start || dec_start;
+  assign turn_entry = s3_start ? alloc_entry : ENTRY_W'(DECIDE);
   assign head       = turn_q[0];
   assign head_valid = turn_count_q != '0;
 
@@ -762,7 +819,7 @@ module plc_tag_pipe
 
   always_comb begin
     if (head_place) begin
-      head_ready = place_ready[head_slot];
+      head_ready = place_ready[head_slot] && linked_q[head_slot];
       head_group_needed = place_group_needed[head_slot];
       head_hold_needed = 1'b1;
       head_mshr_needed = 1'b0;
@@ -778,14 +835,24 @@ module plc_tag_pipe
     end
   end
 
+  // Let a hit that has already waited one cycle for a hand-off to its bank go first, so
+  // that back-to-back hand-offs to one bank delay a hit by one cycle at most
+  logic hit_waited_q;
+  logic bank_yield;
+
+  assign bank_yield = hit_waited_q && s3_valid_q && s3_hit_q &&
+      off_set_idx[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0];
   assign handoff = head_valid && head_ready &&
       (!head_mshr_needed || mshr_ready_i) &&
       (!head_group_needed || group_ready_i) &&
-      (!head_hold_needed || (hold_ready_i && !s4_holding));
+      (!head_hold_needed || (hold_ready_i && !s4_holding)) && !bank_yield;
 
-  assign mshr_valid_o = s3_alloc || (dec_finish && dec_mshr_needed);
-  assign mshr_alloc_o = dec_bm_busy ? dec_mshr : miss_op;
-  assign mshr_defer_o = !dec_bm_busy;
+  logic dec_alloc;
+
+  assign dec_alloc = dec_finish && dec_mshr_needed;
+  assign mshr_valid_o = s3_alloc || link_any || dec_alloc;
+  assign mshr_alloc_o = dec_alloc ? dec_mshr : link_any ? link_op_q[link_slot] : miss_op;
+  assign mshr_defer_o = !dec_alloc;
   assign group_valid_o = handoff && head_group_needed;
   assign group_o = head_place ? place_group[head_slot] : dec_group;
   assign place_valid_o = handoff && head_place;
@@ -794,14 +861,17 @@ module plc_tag_pipe
 
   // S3 completion
   // A hit waits while the head entry writes its bank. Hits and attached requests stay out
-  // of S4 while the head entry waits only for the hold output that S4 has, so S4 drains
-  // and the entry goes next.
+  // of S4 while the head entry waits only for the hold output, so S4 drains and the entry
+  // takes the next free hold queue entry.
   logic hold_blocked;
+  logic bank_blocked;
   logic hit_blocked;
 
-  assign hold_blocked = head_valid && head_ready && head_hold_needed && s4_holding;
-  assign hit_blocked = hold_blocked ||
-      (handoff && off_set_idx[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0]);
+  assign hold_blocked = head_valid && head_ready && head_hold_needed &&
+      (!head_mshr_needed || mshr_ready_i) && (!head_group_needed || group_ready_i) &&
+      (s4_holding || !hold_ready_i);
+  assign bank_blocked = handoff && off_set_idx[BANK_W-1:0] == s3_req_q.set[BANK_W-1:0];
+  assign hit_blocked = hold_blocked || bank_blocked;
   assign s3_writes = s3_hit_q || s3_struct_q;
   assign s3_bank_write = s3_hit_q;
 
@@ -809,12 +879,17 @@ module plc_tag_pipe
     if (s3_hit_q) s3_fin = s3_valid_q && s4_free && (upd_space || !s3_early) && !hit_blocked;
     else if (s3_attach_q) begin
       s3_fin = s3_valid_q && s4_free && (upd_space || !s3_attach_early) && !hold_blocked;
-    end else if (s3_miss_q) s3_fin = s3_alloc;
+    end else if (s3_miss_q) s3_fin = s3_start;
     else if (s3_struct_q) s3_fin = dec_start;
     else s3_fin = s3_valid_q;
   end
 
   assign s3_free = !s3_valid_q || s3_fin;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hit_waited_q <= 1'b0;
+    else hit_waited_q <= s3_valid_q && s3_hit_q && bank_blocked && !s3_fin;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -883,6 +958,7 @@ module plc_tag_pipe
       hold_valid_o = handoff && head_hold_needed;
       if (head_place) begin
         hold_req_o = place_hold[head_slot];
+        hold_req_o.mshr = place_mshr[head_slot];
       end else begin
         hold_req_o = dec_hold;
         hold_req_o.mshr = mshr_alloc_idx_i;
@@ -963,7 +1039,7 @@ module plc_tag_pipe
   end
 
   assign upd_push_any = upd_push && upd_push_valid != '0;
-  assign upd_reserve  = s3_alloc || dec_start;
+  assign upd_reserve  = s3_start || dec_start;
 
   plc_tag_updates #(
       .RECORDS(UPD_RECORDS),
@@ -1100,7 +1176,11 @@ module plc_tag_pipe
   `PLC_ASSERT(a_place_ranks_unique, place_valid_o |-> ranks_ok(off_set))
   `PLC_ASSERT(a_single_tag_match, s2_valid_q && s2_access |-> $onehot0(s2_match))
   `PLC_ASSERT(a_no_accept_in_init, init_busy_q |-> !pipe_ready_o)
-  `PLC_ASSERT(a_hand_together, mshr_valid_o && mshr_ready_i |-> dec_finish || s3_alloc)
+  `PLC_ASSERT(a_hand_together, mshr_valid_o && mshr_ready_i |-> dec_finish || s3_alloc || link_any)
+  `PLC_ASSERT(a_one_alloc, $onehot0({s3_alloc, link_any, dec_alloc}))
+  `PLC_ASSERT(a_link_one, $onehot0(link))
+  `PLC_ASSERT(a_link_busy, link != '0 |-> (link & place_busy) == link)
+  `PLC_ASSERT(a_handoff_linked, place_valid_o |-> linked_q[head_slot])
   `PLC_ASSERT(a_group_together, group_valid_o && group_ready_i |-> handoff)
   `PLC_ASSERT(a_entry_sets_apart, sets_apart(entry_busy, entry_set_idx))
   `PLC_ASSERT(a_entry_set_held, s3_valid_q && s3_writes |-> !set_taken(entry_busy, entry_set_idx,
@@ -1108,7 +1188,9 @@ module plc_tag_pipe
   `PLC_ASSERT(a_queued_busy, queued == entry_busy)
   `PLC_ASSERT(a_handoff_in_order, handoff && handed_q |-> head_order >= handed_order_q)
   `PLC_ASSERT(a_dec_not_with_alloc, !(dec_bm_busy && s3_alloc))
-  `PLC_ASSERT(a_one_start, !(s3_alloc && dec_start))
+  `PLC_ASSERT(a_one_start, !(s3_start && dec_start))
+  `PLC_ASSERT(a_maint_alone, dec_start && s3_req_q.kind == REQ_MAINT |-> turn_count_q == '0)
+  `PLC_ASSERT(a_hit_waits_once, hit_waited_q |-> !bank_blocked)
   `PLC_ASSERT(a_vsel_for_place, vsel_valid_i |-> vsel_count_q != '0)
 
 endmodule

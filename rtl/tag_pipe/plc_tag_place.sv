@@ -17,6 +17,7 @@ module plc_tag_place
     input  logic                            pred_hit_i,
     input  policy_e                         policy_i,
     input  logic          [       2:0][7:0] thresh_i,
+    input  logic                            link_i,
     input  logic          [MSHR_W-1:0]      mshr_i,
     input  logic          [ REC_W-1:0]      record_i,
     input  logic          [      31:0]      order_i,
@@ -99,7 +100,6 @@ module plc_tag_place
       footprint_q <= footprint_i;
       pred_hit_q  <= pred_hit_i;
       thresh_q    <= thresh_i;
-      mshr_q      <= mshr_i;
       record_q    <= record_i;
       order_q     <= order_i;
       size_q      <= size_now;
@@ -109,6 +109,7 @@ module plc_tag_place
         end
       end
     end
+    if (link_i) mshr_q <= mshr_i;
   end
 
   assign busy_o    = state_q != IDLE;
@@ -227,7 +228,6 @@ module plc_tag_place
     hold_new.req.slot = place + SLOT_W'(count_of(footprint_q & below_line));
     hold_new.req.buffer = (req_q.kind == REQ_WRITE) ? NBUF_WDB : NBUF_RBUF;
     hold_new.req.index = (req_q.kind == REQ_WRITE) ? BUF_IDX_W'(req_q.wdb) : BUF_IDX_W'(req_q.rbuf);
-    hold_new.mshr = mshr_q;
     hold_new.sb = {req_q.tag, req_q.set};
     hold_new.line = req_q.line;
     hold_new.full = req_q.kind == REQ_WRITE && req_q.full;
@@ -315,6 +315,7 @@ module plc_tag_place
   assign batch_o        = batch_q;
 
   `PLC_ASSERT(a_start_idle, start_i |-> state_q == IDLE)
+  `PLC_ASSERT(a_link_busy, link_i |-> start_i || state_q != IDLE)
   `PLC_ASSERT(a_finish_ready, finish_i |-> state_q == DONE)
   `PLC_ASSERT(a_no_stray_vsel, vsel_valid_i |-> state_q == SELECT)
   `PLC_ASSERT(a_evict_valid, layout_en |-> (evict & ~resident) == '0)
