@@ -252,6 +252,10 @@ package tb_test_pkg;
         tb_dec_stage4_test t = new(name, env);
         test = t;
       end
+      "bm_rate": begin
+        tb_bm_rate_test t = new(name, env);
+        test = t;
+      end
       "attach_limit": begin
         tb_attach_limit_test t = new(name, env);
         test = t;

@@ -248,8 +248,9 @@ class tb_dec_stage4_test extends tb_stage4_test;
     super.new(name, env);
   endfunction
 
-  // Find the last position that reaches stage 3 behind stalled reads. A super-block miss
-  // allocates its MSHR in stage 3, so its trace shows that it got there.
+  // Find the last position whose request ahead still leaves stage 4 behind stalled reads.
+  // A super-block miss allocates its MSHR in stage 3 only while stage 4 is empty or moving
+  // on, so its trace shows that stage 4 was free.
   task measure_room(int depth, output int room);
     int set;
     int trace_from;
@@ -270,8 +271,8 @@ class tb_dec_stage4_test extends tb_stage4_test;
           ssb.traced_cycle[i] < release_cycle)
         room = ahead;
     end
-    $display("[%0d] a miss behind %0d stalled reads still reaches stage 3", env.cycle, room);
-    check(room > 1, "no super-block miss reached stage 3 behind stalled reads");
+    $display("[%0d] a miss behind %0d stalled reads still finds stage 4 free", env.cycle, room);
+    check(room > 1, "no super-block miss was allocated behind stalled reads");
   endtask
 
   // A block miss right behind a read hit of its set that waits in stage 4
@@ -306,7 +307,7 @@ class tb_dec_stage4_test extends tb_stage4_test;
     for (int k = 0; k < rounds; k++) begin
       set   = 2 + k;
       line  = 3 + k % 5;
-      ahead = room - 2 + k / 5;
+      ahead = room - 1 + k / 5;
       phase($sformatf(
             "round %0d: read of line %0d behind %0d reads, block miss on line 2 of set %0d",
             k,
@@ -335,7 +336,7 @@ class tb_dec_stage4_test extends tb_stage4_test;
                k, taken_cycle, release_cycle);
 
       // Check that the block miss waited in stage 3 while the hit was in stage 4 or behind
-      if (ahead >= room - 1) begin
+      if (ahead >= room) begin
         held++;
         check(taken_cycle > release_cycle, $sformatf(
               "block miss in set %0d decided at %0d while an older read of its set waited for the near port",
@@ -351,6 +352,110 @@ class tb_dec_stage4_test extends tb_stage4_test;
     end
     $display("[%0d] %0d of %0d block misses checked behind a read held in the pipeline", env.cycle,
              held, rounds);
+  endtask
+
+endclass
+
+// Block misses over many sets, one per set, back to back
+class tb_bm_rate_test extends tb_stage4_test;
+
+  int sets;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+    sets = SETS < 256 ? SETS : 256;
+  endfunction
+
+  // Give every set one 4-line resident with a hole after it
+  task prepare();
+    phase($sformatf("4-line residents in %0d sets", sets));
+    env.set_default_fp(lines(0, 3));
+    for (int s = 0; s < sets; s++) void'(env.read(env.addr_of(3, s, 0), s % 64, env.fresh_hint()));
+    env.wait_idle();
+  endtask
+
+  // Grow every resident by one line, with a super-block miss to an earlier set behind each
+  // block miss when asked, and report the decisions per 100 cycles
+  task stream(string label, int line, bit mixed, output real rate);
+    int from;
+    int grown;
+    int placed;
+    int others;
+    int expected;
+    longint first_cycle;
+    longint last_cycle;
+
+    phase($sformatf(
+          "%s: block misses on line %0d of %0d sets%s",
+          label,
+          line,
+          sets,
+          mixed ? ", each followed by a super-block miss" : ""
+          ));
+    from = ssb.traced.size();
+    for (int s = 0; s < sets; s++) begin
+      void'(env.read(env.addr_of(3, s, line), s % 128, env.fresh_hint()));
+      if (mixed && s >= 4)
+        void'(env.read(env.addr_of(60 + line, s - 4, 0), 128 + s % 64, env.fresh_hint()));
+    end
+    env.wait_idle();
+
+    // Count the decisions and take the cycles of the first and the last
+    grown = 0;
+    placed = 0;
+    others = 0;
+    first_cycle = -1;
+    last_cycle = -1;
+    for (int i = from; i < ssb.traced.size(); i++) begin
+      if (ssb.traced[i].kind == TRACE_BM_GROW) grown++;
+      else if (ssb.traced[i].kind == TRACE_SB_MISS) placed++;
+      else others++;
+      if (first_cycle < 0) first_cycle = ssb.traced_cycle[i];
+      last_cycle = ssb.traced_cycle[i];
+    end
+    expected = mixed ? sets - 4 : 0;
+    check(grown == sets && placed == expected && others == 0, $sformatf(
+          "%s: %0d grow, %0d super-block miss and %0d other decisions traced, expected %0d and %0d",
+          label,
+          grown,
+          placed,
+          others,
+          sets,
+          expected
+          ));
+    rate = 0.0;
+    if (grown + placed > 1 && last_cycle > first_cycle)
+      rate = 100.0 * real'(grown + placed - 1) / real'(last_cycle - first_cycle);
+    $display(
+        "[%0d] %s: %0d block misses and %0d super-block misses decided in %0d cycles, %0.1f per 100 cycles",
+        env.cycle, label, grown, placed, last_cycle - first_cycle, rate);
+  endtask
+
+  task body();
+    real slow;
+    real fast;
+    real mixed;
+    int  latency;
+
+    env.near_mem.read_jitter = 0;
+    prepare();
+    latency = env.far_mem.read_latency;
+    stream($sformatf("far latency %0d", latency), 4, 1'b0, slow);
+
+    // Shorten the far latency, so that the MSHRs stop limiting the rate
+    env.far_mem.read_latency = 10;
+    stream("far latency 10", 5, 1'b0, fast);
+    stream("far latency 10, mixed", 6, 1'b1, mixed);
+    env.far_mem.read_latency = latency;
+
+    phase($sformatf(
+          "decisions per 100 cycles: block misses %0.1f at far latency %0d and %0.1f at 10, %0.1f mixed",
+          slow,
+          latency,
+          fast,
+          mixed
+          ));
+    check(slow > 0.0 && fast > 0.0 && mixed > 0.0, "no decision rate measured");
   endtask
 
 endclass
