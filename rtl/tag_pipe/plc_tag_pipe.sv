@@ -163,6 +163,7 @@ module plc_tag_pipe
   // Allocation and placement entries
   logic s3_start;
   logic s3_alloc;
+  logic [PLACES-1:0] place_linked;
   line_vec_t s3_footprint;
   logic [ENTRY_W-1:0] alloc_entry;
   logic place_free;
@@ -560,7 +561,6 @@ module plc_tag_pipe
   logic [PLACES-1:0] linked_q;
   mshr_alloc_t [PLACES-1:0] link_op_q;
   logic [PLACES-1:0] link;
-  logic [PLACES-1:0] place_linked;
   logic link_any;
   logic [PLACE_W-1:0] link_slot;
 
