@@ -139,7 +139,8 @@ below are the ones the units rely on.
 #. The tag pipeline applies the effect of every entry on tags, line states, ranks and the
    predictor in acceptance order and never reorders two entries.
 #. A super-block miss is decided in two steps, described under Super-block miss
-   placement. Stage 3 allocates its MSHR in the miss's own cycle, and a placement entry
+   placement. Stage 3 starts a placement entry in the miss's own cycle, the MSHR is
+   allocated then or as soon as every older entry has its MSHR, and the placement entry
    finishes the layout off the pipeline. A block miss, maintenance step or repair step
    leaves stage 3 for the decision entry, described under One-step decisions. Up to two
    placements and one decision are in flight at once, each on its own set, and they hand
@@ -161,20 +162,20 @@ below are the ones the units rely on.
    it has raised ``op_ready`` and none of its requests is left in the hold queue. A
    younger request to the line is therefore held behind the older ones and released
    after them.
-#. A held request is released by its own MSHR, line by line. It becomes eligible once
-   the MSHR has handed the near scheduler the write that puts its line into its final
-   slot, which is the fill write of a fetched line, the shift write of a line above the
-   demanded line or the relocation write of a neighbor line. The near scheduler keeps the
-   request behind that write because both touch the same slot, and no later step of the
-   operation touches that slot again. The requests of a line that no write of the
-   operation places are released at ``op_ready``. These are the demanded line of a full
-   write and a line whose far read failed. The requests of a failed line are answered
-   SLVERR up to its first full write, and the full write and every request after it are
-   served, because the full write defines the whole line (Failed far reads). The hold
-   queue releases the oldest eligible request, so the requests of one line of one MSHR
-   leave in decision order. A report of one MSHR never releases a request held on
-   another. When two operations move one line, the younger one hands its writes only after the older
-   one has released its held requests, so their requests leave in decision order.
+#. A held request is released by its own MSHR, line by line. It becomes eligible once the
+   MSHR has handed the near scheduler the write that puts its line into its final slot,
+   which is the fill write of a fetched line, the shift write of a line above the demanded
+   line or the relocation write of a neighbor line. The near scheduler keeps the request
+   behind that write because both touch the same slot, and no later step of the operation
+   touches that slot again. The requests of a line that no write of the operation places
+   are released at ``op_ready``. These are the demanded line of a full write and a line
+   whose far read failed. The requests of a failed line are answered SLVERR up to its
+   first full write, and the full write and every request after it are served, because the
+   full write defines the whole line (Failed far reads). The hold queue releases the
+   oldest eligible request, so the requests of one line of one MSHR leave in decision
+   order. A report of one MSHR never releases a request held on another. When two
+   operations move one line, the younger one hands its writes only after the older one has
+   released its held requests, so their requests leave in decision order.
 #. The miss engine reports a placed line one cycle after the near scheduler takes its
    write. The report sets a bit in one of two line vectors of the MSHR, one for its own
    super-block and one for the relocated neighbor, which are cleared at allocation. The
@@ -184,9 +185,11 @@ below are the ones the units rely on.
    relocation. The look-up is registered to keep the insert path short.
 #. An MSHR can retire after a younger request has found it at the stage 3 lookup and
    before that request reaches stage 4. Stage 4 then sends the request to the near
-   scheduler as a hit, because its line is already in place. Retirement is not delayed
-   for such a request, because a stalled stage 4 request could then wait on a hold queue
-   filled by a younger MSHR of the same set.
+   scheduler as a hit, because its line is already in place, unless the line failed. Stage
+   4 checks the decision failure of every live MSHR and every repair record again, and a
+   request to a failed line is answered SLVERR (Failed far reads). Retirement is not
+   delayed for such a request, because a stalled stage 4 request could then wait on a hold
+   queue filled by a younger MSHR of the same set.
 #. Within one set, an operation hands its near operations only after every older
    operation of the set has finished handing, including the release of every request
    held on an older MSHR.
@@ -198,21 +201,26 @@ below are the ones the units rely on.
 #. A far read whose line is still to be written back by a victim record decided before
    the read's MSHR never goes to the far port. It takes the data of the youngest such
    record from the write-back buffer, waiting for the read-out when needed. Records
-   decided after the MSHR are ignored. Far read buffer entries are reserved one at a
+   decided after the MSHR are ignored. A victim group is visible to this look-up from
+   the cycle after its hand-off, which is the earliest cycle in which a younger miss of
+   the same set can take its MSHR. Far read buffer entries are reserved one at a
    time in MSHR allocation order, and an MSHR reserves only after every older MSHR has
    reserved all of its far reads.
 #. Far writes of one line are issued in decision order, each only after the B of the
    one before. The write-back engine enforces this itself, so an MSHR never waits for a
    write-back, also when it issues no far read (a full write with a one-line footprint).
-#. Every read answers through the response buffer entry reserved at its acceptance. A
-   held read on a line that its MSHR fetches is attached to that line until the line
-   arrives or a write is held on it. When the far fill arrives, every attached read gets
-   a copy of the line from the far read buffer, or SLVERR if the far read failed, without
-   waiting for the rest of the fill. Any other held request, including a held write and
-   every request on the line after it, is released to the near scheduler in decision
-   order once its own line has been placed. A far read buffer entry is freed once both the
-   near fill write and the last copy have read it. No far read buffer entry or MSHR waits
-   for the upstream RREADY.
+#. Every read answers through the response buffer entry reserved at its acceptance. A held
+   read on a line that its MSHR fetches is attached to that line until the line arrives or
+   a write is held on it. When the far fill arrives, every attached read gets a copy of
+   the line from the far read buffer, or SLVERR if the far read failed, without waiting
+   for the rest of the fill. A held read whose line has already arrived, for example while
+   its placement was still in flight, is not attached. It goes to the hold queue and is
+   served from the row after the fill write. Any other held request, including a held
+   write and every request on the line after it, is released to the near scheduler in
+   decision order once its own line has been placed. A far read buffer entry is freed once
+   both the near fill write and the last copy have read it. A failed fill is written to
+   its slot as well, so its entry is freed in the same way. No far read buffer entry or
+   MSHR waits for the upstream RREADY.
 #. A write is acknowledged when its near write returns its B.
 
 Structural decisions in flight
@@ -225,6 +233,12 @@ set of its request from its start until its hand-off, and it holds no other set.
 request to a held set waits in stage 2, so no two entries are ever busy on one set, and
 a stage 3 request that starts an entry is always of a set that no entry holds. Requests
 to other sets pass, hits included.
+
+Stage 2 compares its set with every busy entry that does not hand off in the same cycle
+and with a structural request in stage 3, which may start an entry in that cycle. A
+request in stage 2 during the hand-off takes the written layout through the hand-off
+forward. A request that read the bank in the hand-off cycle, while the layout went into
+the bank write buffer, takes it in stage 2 through the write buffer forward.
 
 Hand-off order
 --------------
@@ -247,19 +261,29 @@ queue). Set chain entries, victim groups, hold inserts, traces and counter event
 therefore in decision order. The update records are reserved at the start in stage 3
 order, so the predictor is also written in decision order, whenever a record is filled.
 
-MSHR allocations stay in decision order as well. A placement allocates its MSHR at its
-start, and a block miss allocates its MSHR at its hand-off. A super-block miss therefore
-waits in stage 3 while the decision entry holds a block miss that has not handed off.
-Maintenance and repair steps take no MSHR and never hold a miss back. A block miss that
-starts behind two placements is allocated after both of them, because it hands off after
-them.
+MSHR allocations stay in decision order as well. A block miss allocates its MSHR at its
+hand-off. A placement allocates its MSHR at its start when every older entry already has
+one and an MSHR is free. Otherwise it starts without one and is linked later, in the
+first cycle in which it is the oldest entry without an MSHR and an MSHR is free. The
+placement keeps the MSHR request of its miss for that cycle. Only one allocation is made
+per cycle, and the older entry always goes first. A placement that starts behind a block
+miss therefore leaves stage 3 at once and takes its MSHR one cycle after the block miss
+hands off at the earliest. Maintenance and repair steps take no MSHR and never hold a
+placement back. A block miss that starts behind two placements is allocated after both
+of them, because it hands off after them, and a placement hands off only once it is
+linked.
+
+A placement without an MSHR takes no attached requests, because the hazard CAM has no
+entry for its super-block yet. Requests to its set wait in stage 2 until it is linked.
+Its far reads start when it is linked.
 
 The head waits only for receivers that older, already handed operations free. A younger
-entry holds no victim group, no MSHR that the head needs (a block miss behind a
-placement in flight stops later misses in stage 3) and at most the hold queue entries of
-the requests attached to it, which the attach limit bounds (Super-block miss
-placement). The head therefore always hands off in the end, and a younger entry never
-waits on a resource held by a still younger one.
+entry holds no victim group, no MSHR that the head needs (an entry is linked only when
+every older entry has an MSHR) and at most the hold queue entries of the requests attached
+to it, which the attach limit bounds (Super-block miss placement). The head therefore
+always hands off in the end, and a younger entry never waits on a resource held by a still
+younger one. An MSHR that the head waits for can be held by a failure whose repair step is
+behind the head, but not every MSHR at once (Failed far reads).
 
 Shared ports
 ------------
@@ -272,17 +296,20 @@ Shared ports
      - Sharing
    * - Tag bank write
      - The head entry at its hand-off, ahead of a hit in stage 3. The hit waits one cycle
-       when both write one bank.
+       when both write one bank. A hit that has waited once goes first in the next cycle
+       and the head waits, so hand-offs delay a hit by one cycle at most.
    * - Bank read refusal
      - Counts the hit in stage 3 and the head entry, because only the head can write in
        that cycle.
    * - Hold output
      - A held request in stage 4 first, then the head entry. While the head entry waits
-       only for the hold output that stage 4 has, hits and attached requests stay in
-       stage 3, so stage 4 empties and the head entry goes next.
+       only for the hold output, because stage 4 has it or the hold queue is full, hits
+       and attached requests stay in stage 3. Stage 4 empties, and the head entry takes
+       the next free hold queue entry.
    * - MSHR allocation
-     - A super-block miss in stage 3, or the block miss at the head. Both are never
-       possible in one cycle, because the miss waits for that block miss.
+     - The oldest entry without an MSHR, which is the block miss at its hand-off or a
+       placement being linked. A super-block miss in stage 3 is allocated directly only
+       when no entry is waiting for an MSHR.
    * - Victim selector
      - One placement start per cycle. Answers return in request order after
        ``VSEL_LATENCY`` cycles and go to the oldest placement waiting for one.
@@ -294,8 +321,9 @@ Shared ports
        needs a free record, and the stage 3 request waits when none is free.
 
 Reset clears every entry, the order queue, the queue of victim selector answers, the
-attach copies and their counts, the lookup state and the update queue with its reserved
-records, so no hand-off is left half made. The MSHRs, far reads and victim groups that an
+attach copies and their counts, the lookup state, the update queue with its reserved
+records and the valid bits of the tag bank write buffers, so no hand-off is left half
+made. The MSHRs, far reads and victim groups that an
 entry started before the reset are cleared by the reset of their own units. Far responses
 to transfers issued before the reset are outside the tag pipeline and follow Porgy-LLC
 Slice Interface, section Reset.
@@ -303,33 +331,38 @@ Slice Interface, section Reset.
 Super-block miss placement
 ==========================
 
-Stage 3 allocates a super-block miss in the miss's own cycle, and a placement entry
-(``plc_tag_place``) finishes it off the main path. The allocation takes an MSHR, a free
-placement entry and a record in the predictor update queue, and it waits until stage 4
-is empty or moving on. An older hit waiting in stage 4 can read or write a line of the set
-that the placement evicts or covers, and hits do not enter the set chain, so its near
-access must reach the near scheduler first. The MSHR receives the set,
-tag, demanded line, footprint and fetch vector, so its far reads start at once. They
-need line addresses and far read buffer entries, but not slots. The miss engine keeps
+Stage 3 starts a super-block miss in the miss's own cycle, and a placement entry
+(``plc_tag_place``) finishes it off the main path. The start takes a free placement entry
+and a record in the predictor update queue, and it waits until stage 4 is empty or
+moving on. An older hit waiting in stage 4 can read or write a line of the set that the
+placement evicts or covers, and hits do not enter the set chain, so its near access must
+reach the near scheduler first. The placement takes an MSHR in the same cycle, or later
+by the rule under Hand-off order. The MSHR receives the set, tag, demanded line,
+footprint and fetch vector, so its far reads start at once. They need line addresses
+and far read buffer entries, but not slots. The miss engine keeps
 ``go`` low for the MSHR until the placement message brings the start slot, so no near
-operation of the MSHR starts earlier. A fill that returns before the placement message
+operation of the MSHR starts earlier. ``op_ready`` also waits for ``go``, so an MSHR
+without near operations (a full write with a one-line footprint, or every far read
+failed) cannot retire before its placement message. By then its demanded request is in
+the hold queue. A fill that returns before the placement message
 is parked with its offset from the start slot, and the start is added when the fill is
 taken.
 
 The footprint comes from the predictor, or from the youngest update still queued in the
 tag pipeline. The lookup is made when the miss moves from stage 2 to stage 3 unless an
-older update that has not reached the predictor can still change its answer. This is
-the case when an older record, or the update that stage 3 queues in the same cycle, can
-hold a key of the same history set (``pred_index``). A filled record holds known keys.
-A reserved record can hold the key of its own request and the key of every resident of
-its set, because any of them can be an evicted victim or take an early update. If the
-youngest such update has exactly the key of the miss, the lookup needs no table. The
-result is a hit with that update's used lines, and the miss can allocate in its first
-stage 3 cycle. Otherwise the lookup waits in stage 3 until no such update is left
-outside the predictor. The rules of the predictor's own queue are under Footprint
-predictor.
+older update that has not reached the predictor can still change its answer. This is the
+case when an older record, or the update that stage 3 queues in the same cycle, can hold a
+key of the same history set (``pred_index``). A filled record holds known keys. A reserved
+record can hold the key of its own request and the key of every resident of its set,
+because any of them can be an evicted victim or take an early update. If the youngest such
+update is the early update of a filled record, or the early update that stage 3 queues in
+the same cycle, and it has exactly the key of the miss, the lookup needs no table. A
+reserved record that can hold the key always makes the lookup wait. The result is a hit
+with that update's used lines, and the miss can start its placement in its first stage 3
+cycle. Otherwise the lookup waits in stage 3 until no such update is left outside the
+predictor. The rules of the predictor's own queue are under Footprint predictor.
 
-The placement asks the victim selector in the allocation cycle with the policy of that
+The placement asks the victim selector in its start cycle with the policy of that
 cycle, and it keeps the thresholds of that cycle. A marker that passes the placement
 therefore changes neither its victims nor its levels. When the result arrives, the
 entry builds the layout, the victim group, the held demanded request, the trace and the
@@ -343,11 +376,13 @@ at the head of the order queue (Structural decisions in flight).
    * - Cycle
      - Event
    * - t
-     - Allocation in stage 3. The victim selector is asked, and the far reads may start.
+     - Start in stage 3. The victim selector is asked. When the MSHR is allocated in
+       this cycle, the far reads may start.
    * - t + ``VSEL_LATENCY``
      - The victim selector answers, and the layout is built.
    * - t + ``VSEL_LATENCY`` + 1
-     - The update record is filled. The entry hands off at the earliest.
+     - The update record is filled. The entry hands off at the earliest, if it has its
+       MSHR.
 
 Attached requests
 -----------------
@@ -374,7 +409,7 @@ then follow when it leaves stage 3, and they change nothing in the bank because 
 written layout already contains them. Such a request is then decided on the hazard CAM
 like a hit, with its slot counted from the known start. It is held on the MSHR while the
 CAM finds it, and it goes to the near scheduler as a hit once the MSHR has retired
-(ordering model, item 8).
+(Ordering model, item 7).
 
 An attached request does not wait for the start slot either. Stage 4 sends it to the
 hold output with the line's offset from the start slot and the ``rel`` flag set. An
@@ -399,33 +434,43 @@ One-step decisions
 Block misses, maintenance steps and repair steps are decided in one step by the decision
 entry (``plc_tag_decide``). The request leaves stage 3 for the entry once the entry is
 free or hands off in the same cycle, an update record is free, and stage 4 is empty or
-moving on. Placements in flight do not hold back a block miss or a repair step. A
-maintenance step waits until no placement is in flight, because its trace is the only
-record of its place in the acceptance order. Behind a placement that waits for a victim
-group, that record could come long after younger hits of other sets were answered. At that point it takes its order
-number and its place in the order queue, captures the thresholds and reserves its
-predictor update record. The decision then asks the block-miss selector (3 cycles) or
-builds the maintenance or repair layout (1 cycle). It hands the MSHR, the victim group
-and the held request together at the head of the order queue, when every receiver is
-ready. In that cycle it writes the tag bank, fills its update record and emits the
-trace, and the next decision can leave stage 3 in the same cycle.
+moving on. Placements in flight do not hold it back, except for a maintenance step (see
+below). At that point it takes its order number and its place in the order queue, captures
+the thresholds and reserves its predictor update record. The decision then asks the
+block-miss selector (3 cycles) or builds the maintenance or repair layout (1 cycle). It
+hands the MSHR, the victim group and the held request together at the head of the order
+queue, when every receiver is ready. In that cycle it writes the tag bank, fills its
+update record and emits the trace, and the next decision can leave stage 3 in the same
+cycle.
 
 While the decision is in flight its set is held like a placement's. A younger request
 to the set waits in stage 2 and takes the new layout through the forward, and requests
 to other sets pass, hits included. The stage 4 condition keeps an older hit's near
 access to the set ahead of the decision's near operations.
 
-A super-block miss that arrives in stage 3 behind a block miss waits until the block miss
-has handed off, because the block miss allocates its MSHR then. A stream of block misses
-over many sets is therefore decided at about one per selector round trip, and super-block
-misses between them start their placements as soon as the block miss ahead has handed
-off.
+A maintenance step waits in stage 3 until no other entry is busy and a victim group is
+free, because its trace is the only record of its place in the acceptance order. Behind
+an entry or a victim group that it waits for, that record could come long after younger
+hits of other sets were answered. Only hand-offs take victim groups, and nothing can
+hand off ahead of the step, so the group is still free when the step hands off, one or
+two cycles after it leaves stage 3. A repair step does not wait in this way. The
+reference model applies a repair when the slice traces it, and the tag dump is compared
+only in runs without injected errors (Porgy-LLC Test Plan), so a repair traced after
+younger hits were answered is not checked for its place in the order.
 
-The placements and the decision entry take the evicted residents in start order, their
-victim group fields and their line counts from one shared block (``plc_victim_list``).
+A super-block miss that arrives in stage 3 behind a block miss starts its placement at
+once and is linked to its MSHR after the block miss has handed off (Hand-off order). A
+second block miss waits in stage 3 until the decision entry is free, so a stream of block
+misses over many sets is decided at about one per selector round trip.
+
+Each placement entry and the decision entry has its own copy of one block
+(``plc_victim_list``), which lists the evicted residents in the order of their start
+slots with their victim group fields and line counts. The copies share no state, so an
+entry never waits for another one to build its victims. Block-miss cases do not depend
+on the victim policy, so the decision entry captures only the thresholds.
 
 Near port batching
-===========
+==================
 
 A near row is one set, so the read and the write channel of the near scheduler each keep
 the set of their last issue as the open row, together with the length of the current run
@@ -454,7 +499,8 @@ Failed far reads
 ================
 
 The far scheduler marks a fill whose far R carried an error, and the fill is still written
-into its slot. The miss engine (``plc_mshr_fail``) then keeps the following state per MSHR.
+into its slot. The miss engine (``plc_mshr_fail``) then keeps the following state per
+MSHR.
 
 .. list-table::
    :header-rows: 1
@@ -464,9 +510,9 @@ into its slot. The miss engine (``plc_mshr_fail``) then keeps the following stat
      - Use
    * - Release failure
      - Lines whose held requests are answered SLVERR when the hold queue releases them.
-       Set in the MSHR that issued the failed read and in every younger live MSHR that moves
-       the line, own super-block or relocated neighbor. A full write leaving the hold queue
-       clears the bit in its MSHR and in the younger ones.
+       Set in the MSHR that issued the failed read and in every younger live MSHR that
+       moves the line, own super-block or relocated neighbor. A full write leaving the
+       hold queue clears the bit in its MSHR and in the younger ones.
    * - Decision failure
      - Failed lines with no full write decided since the miss. Stage 3 checks every hit
        against it and marks the request failed, and stage 4 checks again before it sends a
@@ -693,17 +739,17 @@ of a miss names the MSHR allocated in the same cycle, so its line state is taken
 the allocation hand-off. Every other request goes to the hold queue unchanged.
 ``hold_ready`` is the hold queue's ready, which never depends on the request.
 
-The attached reads of one (MSHR, line) form a list through a 256-entry link RAM
-indexed by response buffer entry. A list is kept by its last read, and each read links
-to the one attached before it, so attaching takes one cycle and no table is searched.
-The per-line tails sit in two ``plc_ram_1r1w`` copies that take the same writes, one
-read by attaches and one by fills, because both can read a tail in one cycle. An attach
-reads the old tail of its line in the cycle it writes the new one, and the link RAM is
-written one cycle later. Per-line flags stay in registers. Arrival and write-seen bits per (MSHR, line) are
+The attached reads of one (MSHR, line) form a list through a 256-entry link RAM indexed by
+response buffer entry. A list is kept by its last read, and each read links to the one
+attached before it, so attaching takes one cycle and no table is searched. The per-line
+tails sit in two ``plc_ram_1r1w`` copies that take the same writes, one read by attaches
+and one by fills, because both can read a tail in one cycle. An attach reads the old tail
+of its line in the cycle it writes the new one, and the link RAM is written one cycle
+later. Per-line flags stay in registers. Arrival and write-seen bits per (MSHR, line) are
 cleared at allocation. When the fill of a line arrives, the line's far read buffer entry
-is pinned, and one cycle later, once the tail has been read, its list moves to a
-register indexed by that entry. The MSHR can
-therefore retire and be reused while its copies are still pending.
+is pinned, and one cycle later, once the tail has been read, its list moves to a register
+indexed by that entry. The MSHR can therefore retire and be reused while its copies are
+still pending.
 
 One read is answered per cycle. When the near scheduler reads a pinned entry for its
 fill write, the same read data also serves the next read of that entry's list, so the
@@ -868,10 +914,10 @@ the same cycle, and the predictor takes one update per cycle. Updates wait in an
 eight-entry queue and are written strictly in the order they arrive. The tag pipeline
 hands them to the predictor one per cycle from its own queue of four records
 (``plc_tag_updates``), each record with the victims of a decision first and its early
-update last. A super-block miss reserves its record at allocation, and the placement
-fills it. A one-step decision reserves its record when it leaves stage 3 and fills it
-when it hands its layout. The queue stops at a reserved record until it is filled, so updates decided
-after the allocation queue behind it without stalling stage 3.
+update last. A super-block miss reserves its record when its placement starts, and the
+placement fills it. A one-step decision reserves its record when it leaves stage 3 and
+fills it when it hands its layout. The queue stops at a reserved record until it is
+filled, so updates decided after the start queue behind it without stalling stage 3.
 
 The table has two ports, where one would hold the bits, because a one-port table takes
 two cycles per update. When the hits of a stream cross a threshold one after another, each
@@ -946,8 +992,12 @@ Budgets
    * - Hit throughput
      - Every stage of the hit path takes one line per cycle. Eight tag banks with write
        buffers remove most read and write conflicts, which leaves margin over 0.9
-       responses per cycle. A read delayed by a full tag-bank write buffer takes one cycle more
-       than the hit path below, which can exceed the latency target under full hit load.
+       responses per cycle. A read delayed by a full tag-bank write buffer takes one cycle
+       more than the hit path below, and a hit behind hand-offs to its bank one more. Both
+       can exceed the latency target under full hit load beside structural decisions. A
+       hit that makes an early update while every update record is taken waits for a
+       record, which can take as long as the oldest reserved record waits for its victim
+       group. The latency target is met only without such waits.
    * - Predictor updates
      - One per cycle, which needs the 1R1W history table, so the early updates of a hit
        stream never stall stage 3. Under the hit_stream load the test measures a maximum
@@ -959,10 +1009,14 @@ Budgets
        stream that also reads its footprint lines spends 16 pipeline cycles per
        super-block, so the decision stall must stay below 1.8 cycles per miss. The miss
        takes its footprint from the update of the last footprint read when both share a
-       key, and the attached reads pass stage 4 without the start slot, so neither costs
-       a stage 3 cycle. ``miss_stream_fp`` measures 0.941 busy on 2,048 and on 64 sets
+       key, and the attached reads pass stage 4 without the start slot, so neither costs a
+       stage 3 cycle. ``miss_stream_fp`` measures 0.941 busy on 2,048 and on 64 sets
        (``make test-top``). Over dirty victims a placement can wait for a victim group
-       while the next miss starts in the second placement entry.
+       while the next miss starts in the second placement entry. A stream that writes its
+       footprint lines instead is not covered. Each write to a pending line holds a hold
+       queue entry and a write-data buffer entry (32 each) for about a far latency, so
+       such a stream reaches about 32 / 150 writes per cycle and the far read channel
+       about 0.2 busy.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer
