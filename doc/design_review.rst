@@ -8,13 +8,14 @@ way. Rows R1 to R11 come from the first review and rows S1 to S6 from the second
 to D5 come from the review of the two-step super-block miss decision. Rows M1 to M10 are
 faults that the Murphi models and the tests found after both reviews, in the
 implementation or, in M7 to M10, in a model. Rows O1 to O7 come from the review of
-overlapped structural decisions (two placements and a decision entry in flight), and row O8
-from its implementation. Each row gives the failing case, its severity, the fix
-in the design or the reason for none, and the test or run that covers it with its outcome.
-Tests are named by their testbench names, and the Murphi models run with ``make model``. A
-failing test that is marked listed is a known issue in ``known_failures.txt``. Later work
-that changes the architecture is reviewed the same way and adds rows here. Rows W1 to W6
-come from the review of the pipelined victim read-out, and W7 from its measurement.
+overlapped structural decisions (two placements and a decision entry in flight), row O8
+from its implementation, and rows O9 to O21 from a second review of its design text. Each
+row gives the failing case, its severity, the fix in the design or the reason for none,
+and the test or run that covers it with its outcome. Tests are named by their testbench
+names, and the Murphi models run with ``make model``. A failing test that is marked listed
+is a known issue in ``known_failures.txt``. Later work that changes the architecture is
+reviewed the same way and adds rows here. Rows W1 to W6 come from the review of the
+pipelined victim read-out, and W7 from its measurement.
 
 .. list-table::
    :header-rows: 1
@@ -110,9 +111,8 @@ come from the review of the pipelined victim read-out, and W7 from its measureme
        0.17 lines per cycle.
      - Far read target missed on dirty streams
      - The write-back buffer has 192 entries.
-     - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.426
-       busy, listed as a known issue, limited by the 64 outstanding far writes of the
-       testbench's far memory model and then by the near scheduler (W7).
+     - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.505
+       busy, listed as a known issue, limited by the near scheduler (W7).
    * - R8
      - Reads served through the near port after their fill live about 240 cycles. At one
        super-block miss per 17.8 cycles that needs about 207 response buffer entries
@@ -121,8 +121,8 @@ come from the review of the pipelined victim read-out, and W7 from its measureme
      - The response buffer has 256 entries. A read attached to a pending line is answered
        by a copy from the far read buffer into its reserved entry when its line arrives,
        and other held requests are released as soon as their own line is placed.
-     - ``miss_stream`` passes on its checked figure. ``miss_stream_fp`` reaches 0.801
-       busy, listed as a known issue, limited by the tag pipeline (S4).
+     - ``miss_stream`` and ``miss_stream_fp`` pass, the footprint stream at 0.941 busy on
+       2,048 and on 64 sets.
    * - R9
      - The hit latency split had no slack and counted the registered read of the
        response buffer as free, which gives 49 to 50 cycles against 48.
@@ -253,8 +253,7 @@ come from the review of the pipelined victim read-out, and W7 from its measureme
        for it, because the record's keys are not known yet.
      - The ``predictor`` unit test checks lookups behind unwritten updates.
        ``d4_stale_row`` passes with the crossing read accepted right before and right
-       after the next miss. ``miss_stream_fp`` measures the stream and fails, listed,
-       at 0.801 busy.
+       after the next miss. ``miss_stream_fp`` passes at 0.941 busy.
    * - D5
      - Under MAX_MIN a 64-line miss in set s is allocated, and a marker selecting
        LRU_EXPAND passes stage 3 a cycle later. The placement then reads LRU_EXPAND and
@@ -544,18 +543,136 @@ come from the review of the pipelined victim read-out, and W7 from its measureme
      - Trace too late for verification
      - A maintenance step leaves stage 3 only when no placement is in flight. Block misses
        and repair steps still start beside placements.
-     - Found by ``flush_traffic`` on seed 1 in the implementation. The runs after the
-       fix are listed in the final report of the change.
+     - Found by ``flush_traffic`` on seed 1 in the implementation. ``flush_traffic``,
+       ``maint_overlap`` and ``flush`` pass with the fix.
+   * - O9
+     - A full write misses with a one-line footprint, so its MSHR has no far read and no
+       fill, and its placement waits at the head for 40 cycles. If the MSHR raised
+       ``op_ready`` at once, it would retire, be allocated to a younger miss, and receive
+       the older placement message and held request.
+     - Wrong slot written, a lost write
+     - None needed in the RTL. ``op_ready`` waits for ``go``, which waits for the
+       placement message, and the guide now says so (Super-block miss placement).
+     - ``m1_full_write_far_order`` and ``random`` pass with the miss engine's
+       ``a_go_placed`` and ``a_place_deferred`` assertions.
+   * - O10
+     - Under a far error burst every finished MSHR needs a repair record, and a block miss
+       at the head waits for an MSHR while the repair steps are behind it in stage 3.
+     - Deadlock
+     - None needed. Records are kept per MSHR index, and only an MSHR whose older failure
+       on the same index is not yet repaired waits. At most 16 live operations and the 3
+       entries ahead of a request can fail behind it, fewer than the 32 places in MSHRs
+       and records (Failed far reads). Hand-off order now cites that argument.
+     - ``s5_error_mshrs_full`` and the ``r6_*`` tests pass.
+   * - O11
+     - A read finds MSHR m at the stage 3 lookup with its line pending, the line's far read
+       has failed, and m retires before the read reaches stage 4. Stage 4 would send it as
+       a hit on a slot that no fill wrote.
+     - Wrong read data with OKAY
+     - None needed in the RTL. Stage 4 checks the decision failure of the live MSHRs and
+       of the repair records before it sends a hit, and every eviction drops failed
+       lines. Ordering model, item 7, now says so.
+     - ``r6_evict_failed``, ``s6_full_write_failed_fill`` and ``d3_full_write_failed``
+       pass.
+   * - O12
+     - A far fill arrives while its placement waits at the head, and a read of the line
+       reaches stage 4 after that. If it attached to the line, it would wait for an
+       arrival that has passed.
+     - Lost response, blocked ID
+     - None needed in the RTL. The attach unit attaches a read only when its line has not
+       arrived, and otherwise passes it to the hold queue, which serves it from the row
+       after the fill write. Ordering model, item 12, now says so.
+     - Read from the RTL. No test makes a read reach stage 4 after its line arrived while
+       its placement was still in flight.
+   * - O13
+     - A far read fails and no read waits on its line. If the failed fill were not written,
+       its far read buffer entry would never be freed.
+     - Far read buffer leak, then a hang
+     - None needed. The failed fill is written to its slot like any other, which frees
+       the entry. Ordering model, item 12, now says so.
+     - ``r6_evict_failed`` and ``err_reset`` pass.
+   * - O14
+     - A maintenance step leaves stage 3 with no placement in flight and then waits at
+       the head for a victim group, while hits of other sets pass it and are answered.
+     - Trace too late for verification
+     - A maintenance step now leaves stage 3 only when no entry is busy and a victim group
+       is free, so it hands off within two cycles. Repair steps still do not wait, and
+       their place in the order is not checked (One-step decisions).
+     - ``flush_traffic``, ``maint_overlap``, ``flush`` and ``r5_flush_busy`` pass.
+   * - O15
+     - Two misses with one key follow each other, and the first one's placement record is
+       reserved but not filled when the second one looks up. The text allowed the second
+       to take the key's footprint from the empty record.
+     - Wrong footprint, model mismatch
+     - None needed in the RTL. Only a filled record or the update queued by stage 3 in the
+       same cycle forwards its footprint, and a reserved record that can hold the key
+       makes the lookup wait. The guide now says so.
+     - ``pipe_lookup_footprint``, ``pipe_lookup_same_cycle`` and ``d4_stale_row`` pass.
+   * - O16
+     - A request of set s is in stage 2 in the cycle a miss of set s starts an entry in
+       stage 3. A second form reads the bank in the hand-off cycle while the layout goes
+       into the bank write buffer.
+     - Lost write, stale tags
+     - None needed in the RTL. Stage 2 also compares its set with a structural request in
+       stage 3, and the write buffer forwards the layout to stage 2. Structural decisions
+       in flight now says so.
+     - ``placement_overlap``, ``decision_overlap`` and ``pipe_s1_bypass`` pass.
+   * - O17
+     - Three entries of one tag bank hand off in three cycles while a hit of that bank
+       waits in stage 3, so the hit waits three cycles.
+     - Hit latency over the target
+     - A hit that has waited once for a hand-off to its bank now goes first, and the head
+       waits one cycle. A hit that makes an early update can still wait for an update
+       record as long as a reserved record waits for its victim group, and the Budgets
+       section now says that the target holds only without such waits.
+     - ``bm_overlap`` and ``hit_stream`` pass within near latency + 8 (README, Measured
+       results). No test builds three hand-offs to one bank in a row.
+   * - O18
+     - The head needs a hold queue entry while the queue is full and a held request
+       reaches stage 4 in every cycle, so every freed entry goes to stage 4.
+     - Head starved, pipeline hang
+     - While the head waits only for the hold output, also when the queue is full, hits
+       and attached requests now stay in stage 3, so stage 4 empties and the head takes
+       the next free entry.
+     - Read from the RTL. ``attach_limit`` and ``placement_overlap`` pass, and no test
+       fills the hold queue under a placement at the head.
+   * - O19
+     - Minor: a wrong item cited for the stage 4 hit rule, the bank write buffers missing
+       from the reset list, the policy of a one-step decision, the sharing of the victim
+       listing and two heading underlines.
+     - Unclear rule
+     - Citation, reset list and headings corrected. Block-miss cases do not use the
+       policy, and each entry has its own victim listing (One-step decisions).
+     - ``reset`` and ``err_reset`` pass.
+   * - O20
+     - A decision evicts a super-block with a dirty line and hands its group in cycle h, and
+       a miss to the same super-block takes its MSHR at h + 1 and reads the line at once.
+     - Stale far data
+     - None needed in the RTL. A group is live from the cycle after its take, and the MSHR
+       takes its snapshot of live groups at allocation, so the far read is forwarded.
+       Ordering model, item 10, now says so.
+     - ``forward_wbb`` and ``r3_own_victim`` pass.
+   * - O21
+     - A stream of super-block misses writes its footprint lines instead of reading them.
+       Each write waits in the hold queue and the write-data buffer for about a far
+       latency.
+     - Far read target missed for such a stream
+     - None in this design. The far read budget now states that it covers streams that
+       read their footprint, and that a write stream reaches about 0.2 busy with 32-entry
+       hold queue and write-data buffer. This is listed as a known issue.
+     - Not measured. No test runs a write footprint stream.
 
 Known issues
 ============
 
 The following cases stay open in the current design:
 
-* The dirty-victim stream reaches 0.428 far read busy against 0.90 (S4). It is held by
-  the testbench's far memory model, which accepts 64 outstanding far writes, and after
-  that at about 0.5 by the near scheduler (W7). The footprint stream reaches 0.941 with
-  two placements and a decision entry in flight.
+* A stream of super-block misses that writes its footprint lines reaches about 0.2 far
+  read busy by the budget, because every write to a pending line holds a hold queue and
+  a write-data buffer entry for about a far latency (O21). It is not measured.
+* The dirty-victim stream reaches 0.505 far read busy against 0.90 (S4), held by the near
+  scheduler (W7). The footprint stream reaches 0.941 with two placements and a decision
+  entry in flight.
 * The ports show neither MSHR indices nor pipeline stages, so ``m5_reuse`` infers the
   MSHR reuse of M5 from the trace and the timing of the near reads. Without the fix it
   fails on an internal assertion, not on a port check.
