@@ -147,20 +147,32 @@ Performance tests
      - Passes
    * - ``miss_stream_fp``
      - The streams of ``miss_stream``
-     - Far read channel busy at least 0.90 on the footprint stream
-     - Fails, listed, at 0.801, because the tag pipeline takes 20 cycles per super-block
+     - Far read channel busy at least 0.90 on the footprint stream, on 2,048 and on 64
+       sets
+     - Passes, 0.941 on both
    * - ``miss_stream_dirty``
      - The streams of ``miss_stream``
      - Far read channel busy at least 0.90 on the dirty-victim stream
-     - Fails, listed, at 0.426, because the far memory model accepts only 64
-       outstanding far writes
+     - Fails, listed, at 0.505, because the near scheduler takes one of the 32 near
+       operations of a dirty miss per cycle
+   * - ``bm_rate``
+     - A 4-line resident in each of 256 sets (every set on 64 sets), then one block miss
+       on the next line of every resident, back to back, at the far latency of 150
+       cycles and again at 10. A third stream at 10 cycles puts a super-block miss to a
+       set four places back right behind every block miss.
+     - Every block miss is traced as a growth into the hole, and every super-block miss
+       as a placement without victims. The decisions per 100 cycles between the first
+       and the last trace of each stream are reported, with no target.
+     - Passes. On 2,048 sets, 9.9 block misses per 100 cycles at a far latency of 150
+       cycles (the MSHRs limit it), 25.0 at 10, and 40.1 decisions in the mixed stream.
+       On 64 sets, 11.2, 25.0 and 40.6
    * - ``batching``
      - One stream of fills, hits and write-backs over four sets, run from reset with
        ``NEAR_BATCH`` at its reset value of 8, then after another reset at 1
      - Row switches per 100 near operations, counted at the near port as consecutive AR,
        and consecutive AW, to different rows, equal ``ROW_SW_RD`` and ``ROW_SW_WR``, and
        batching lowers the figure by at least 10%. Data against the model.
-     - Fails, listed. Batching lowers the figure only from 47.9 to 45.5 on seed 1, because
+     - Fails, listed. Batching lowers the figure only from 48.4 to 45.8 on seed 1, because
        the near queue offers at most 8 operations to choose from
    * - ``batching_rows``
      - Two full super-blocks in two sets, then 512 hits that alternate between the two
@@ -463,8 +475,9 @@ are made in addition. Unless noted, they run on the default build.
        demanded read must stay unanswered for 400 cycles after the last one is accepted.
        The read is then released, and every response is compared with the model. Runs
        on the default build and on 64 sets with 16 tags.
-     - Passes. In every round on both builds, 19 of the 32 requests are accepted before
-       the miss is traced.
+     - Fails, listed. In every round on both builds, only 7 of the 32 requests are
+       accepted before the miss is traced, because the placement no longer waits for its
+       attached requests. Every response and the tag dump match the model.
 
 Overlap tests
 -------------

@@ -172,10 +172,11 @@ and a far latency of 150 cycles.
 | Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.0, maximum 46 on 64 sets | `make test` (`hit_stream`) |
 | Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 48 on all four builds it runs, no hit over | `make test` (`bm_overlap`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
-| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
-| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.426 on 2,048 sets, 0.436 on 64 sets (missed) | `make test` (`miss_stream_dirty`) |
-| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.5 with `NEAR_BATCH` 8, 47.9 with 1 | `make test` (`batching`) |
-| Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
+| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.941 on 2,048 sets, 0.941 on 64 sets | `make test-top` with `COVERAGE=0` (`miss_stream_fp`) |
+| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.505 on 2,048 sets, 0.510 on 64 sets (missed) | `make test-top` with `COVERAGE=0` (`miss_stream_dirty` on 2,048 sets, `miss_stream_fp` on 64 sets, which prints the figure of every stream) |
+| Block misses decided per 100 cycles, one per set over 256 sets | None stated | 9.9 at a far latency of 150 cycles, 25.0 at 10, and 40.1 decisions when a super-block miss follows each block miss, on 2,048 sets | `make test-top` with `COVERAGE=0` (`bm_rate`) |
+| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 45.8 with `NEAR_BATCH` 8, 48.4 with 1 | `make test-top` with `COVERAGE=0` (`batching`) |
+| Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test-top` with `COVERAGE=0` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
@@ -233,19 +234,11 @@ of the paths that end in it.
   The testbench's monitor mixes blocking updates of shared state across `always` blocks
   at the clock edge, and the instrumented build most likely orders them differently. This
   was not investigated further, so a fault in `plc_far_sched` is not ruled out.
-- The far read channel reaches only 0.801 when every footprint line is read after its
-  miss, and 0.426 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
-  listed). The footprint stream takes 20 pipeline cycles per super-block where 17.8 are
-  allowed. The miss waits 2 cycles in stage 3 for its predictor lookup, and the first
-  attached read waits 2 cycles in stage 4 for the start slot. Over dirty victims the
-  stream is held first by the testbench's far memory model, which accepts at most 64
-  outstanding far writes, or 0.43 lines per cycle at a 150-cycle latency, where the
-  stream writes 0.9. With a copy of the testbench whose far model accepts 160 (not
-  committed), the stream reaches 0.505 busy on 2,048 sets (0.479 with the earlier
-  read-out), and the placement no longer waits for a victim group (281 cycles before).
-  It then takes 31.7 cycles per miss, because the near scheduler takes one operation
-  per cycle from its producers and a dirty miss hands it 32 (16 read-out reads and 16
-  fills).
+- The far read channel reaches only 0.505 when the footprint stream evicts dirty victims
+  (`miss_stream_dirty`, listed), with the far memory model accepting as many outstanding
+  writes as reads. The stream takes about 32 cycles per miss, because the near scheduler
+  takes one operation per cycle from its producers and a dirty miss hands it 32 (16
+  read-out reads and 16 fills).
 - `m5_reuse` forces a stage 4 request whose MSHR retires and is allocated again while
   it waits for the near port (Design Review, row M5) as far as the ports allow. The MSHR
   index and the stage of the read are not visible at the ports. A copy of the slice
@@ -255,16 +248,43 @@ of the paths that end in it.
   trace. With the condition taken out (mutant m35) it fails because a block miss is
   traced while an older read of its set still waits in stage 4 for the near port. No
   wrong data or response order was seen in that run.
-- Structural decisions are taken one at a time. A block miss, maintenance step or repair
-  step leaves stage 3 and holds only its set, but the placement entry and the decision
-  entry are never busy together, so a second structural decision waits in stage 3, and
-  the requests behind it wait too, until the first has handed its layout. A super-block
-  miss also waits while the previous placement is in flight, because there is one
-  placement entry. At most 16 requests (half the hold queue) attach to one placement,
+- Two placements and one block miss, maintenance step or repair step can be in flight,
+  each on its own set, but a second block miss waits in stage 3 until the decision entry
+  hands off, so block misses over many sets are decided at most one per four cycles
+  (`bm_rate`). A placement that starts behind a block miss takes its MSHR only after the
+  block miss has handed off, and takes no attached requests until then. A maintenance
+  step leaves stage 3 only when no other entry is busy and a victim group is free. At
+  most 16 requests (half the hold queue) attach to the placements in flight together,
   and a request to the demanded line itself never attaches, so it waits for the layout.
+- A repair step can be traced after younger hits of other sets were answered, when it
+  waits at the head for a victim group. The testbench checks the trace position of
+  maintenance steps only, so the place of a repair step in the order is not checked.
+- A hit that makes an early update while every update record is taken waits in stage 3
+  for a record, which can take as long as a reserved record waits for its victim group.
+  The hit latency target is then missed. No test measures hits beside a placement that
+  waits for a victim group.
+- A stream of super-block misses that writes its footprint lines, instead of reading
+  them, is outside the far read budget. Every write to a pending line holds a hold
+  queue entry and a write-data buffer entry (32 each) for about a far latency, so such
+  a stream would reach about 0.2 far read busy. It has not been measured.
+- The deferred MSHR link of a placement behind a block miss, the first-come rule of a
+  hit against hand-offs to its bank, the stage 3 hold while the head waits for a full
+  hold queue and the maintenance start rule (Design Review, rows O14, O17 and O18) were
+  not reviewed again after they were written. No test builds three hand-offs to one
+  bank in a row or a full hold queue under a placement at the head.
+- `attach_limit` fails (listed). It expects more than 16 requests to be accepted while
+  one placement is in flight, but the placement now hands off 10 cycles after the miss
+  is accepted, when 7 of its 32 requests are in, because attached requests no longer
+  hold it back. Every response and the tag dump match the model. The attach limit is
+  reached only while a placement is held at the head of the order queue, which the test
+  does not arrange.
+- A super-block miss now waits in stage 3 while an older request waits in stage 4
+  (Design Review, row O1). No test builds the case where that older request touches a
+  line that the placement evicts, so the fix was read from the RTL and not simulated.
+  `dec_stage4` finds its calibration point through this rule.
 - `placement_overlap` reads its own tag-debug values with a poll loop that stops after
   3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
-- Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
+- Per-row batching lowers the row switches only from 48.4 to 45.8 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
 - `r6_refetch` fails on 64 sets with 16 tags (seed 3, listed). The test slows the
@@ -282,6 +302,10 @@ of the paths that end in it.
   predictor look-up to the read address of the 20 history macros (61 logic levels), has
   only 39.6 ps of margin at the slow corner, timed without wires. It crosses two
   units, so `make pnr` does not time it with placed wires either.
+- The overlapped decision path has not been synthesized. It adds a second placement
+  entry with its attach copy, and it puts the history-set compare of the queued update
+  records and the stage 4 condition of a placement on the early lookup path, beside
+  terms that were already there.
 - Two properties are still proved only on the layouts of the whole-selector tasks (every
   tag valid, every resident 32 slots long): non-overlap of a placement by expansion under
   LRU_EXPAND and the MAX_MIN protection bound. For other layouts they rest on a written
