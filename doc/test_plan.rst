@@ -345,8 +345,9 @@ interrupt.
        miss on line 0 is served normally and a hit on it before the repair gets SLVERR.
        After the repair, line 0 reads the old far data. Runs on the default build, on 64
        sets and on 64 sets with 16 tags (seed 3).
-     - Passes on the default build and 64 sets. Fails on 64 sets with 16 tags, listed,
-       because the repair step legally enters ahead of the hit there.
+     - Passes on all three builds. On 64 sets with 16 tags it passes only because a
+       placement starts without its MSHR, so the hit is accepted ahead of the repair
+       step. Before, the repair step legally entered ahead of the hit there.
    * - ``r6_evict_full_write``
      - The far read of line 7 of a 16-line fill is held and armed to fail, a partial write
        makes line 7 dirty, and eight more tags evict the super-block before the read

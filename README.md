@@ -287,13 +287,12 @@ of the paths that end in it.
 - Per-row batching lowers the row switches only from 48.4 to 45.8 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
-- `r6_refetch` fails on 64 sets with 16 tags (seed 3, listed). The test slows the
+- `r6_refetch` on 64 sets with 16 tags (seed 3) depends on timing. The test slows the
   whole far port to keep the first fill out, so the 17 misses of that build keep every
-  MSHR busy. The hit on line 0 then waits to be accepted, and the repair step enters the
-  acceptance order ahead of it, as the specification requires. The slice and the model
-  agree, and the test's own check that the hit gets SLVERR fails. Holding only lines 1
-  to 15 of the first fill instead made the test stop on the watchdog, because the hit
-  is never accepted while those reads are held.
+  MSHR busy. It passes now because a placement starts without its MSHR, so the hit on
+  line 0 is accepted ahead of the repair step. When the hit waited to be accepted, the
+  repair step entered the acceptance order ahead of it, as the specification allows,
+  and the test's own check that the hit gets SLVERR failed.
 - `flush_traffic` checks only that some requests are accepted during a maintenance walk,
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
@@ -305,7 +304,10 @@ of the paths that end in it.
 - The overlapped decision path has not been synthesized. It adds a second placement
   entry with its attach copy, and it puts the history-set compare of the queued update
   records and the stage 4 condition of a placement on the early lookup path, beside
-  terms that were already there.
+  terms that were already there. The hit-first rule at a bank and the hold queue term of
+  the head also reach that path, because they decide whether a hit leaves stage 3 and so
+  whether stage 2 moves and looks up. The MSHR ready and the block-miss term no longer
+  reach it, because a placement can start without its MSHR.
 - Two properties are still proved only on the layouts of the whole-selector tasks (every
   tag valid, every resident 32 slots long): non-overlap of a placement by expansion under
   LRU_EXPAND and the MAX_MIN protection bound. For other layouts they rest on a written
