@@ -69,7 +69,8 @@ Units
      - Reads and writes the banked tag SRAM in four stages with a same-set bypass.
        Classifies, computes slots, updates line states, ranks and the predictor, and
        dispatches hits, held requests and structural decisions. Allocates super-block
-       misses in stage 3 and leaves their placement to ``plc_tag_place``. Holds the
+       misses in stage 3 and leaves their placement to two ``plc_tag_place`` entries,
+       beside one ``plc_tag_decide`` entry for the other structural decisions. Holds the
        decision configuration, which markers update as they pass, and emits the trace.
    * - Victim selector
      - ``plc_victim_sel``
@@ -93,7 +94,8 @@ Units
    * - Hold queue
      - ``plc_hold_queue``
      - 32 requests waiting for their line. Releases one per cycle, oldest first, among
-       those whose line is in place or whose MSHR has raised ``op_ready``.
+       those whose line is in place or whose MSHR has raised ``op_ready``. Adds the start
+       slot of the MSHR to the slot of an attached request when it releases it.
    * - Set chain
      - ``plc_set_chain``
      - Orders the MSHRs and victim groups of each set by age.
@@ -137,39 +139,43 @@ below are the ones the units rely on.
 #. The tag pipeline applies the effect of every entry on tags, line states, ranks and the
    predictor in acceptance order and never reorders two entries.
 #. A super-block miss is decided in two steps, described under Super-block miss
-   placement. Stage 3 allocates its MSHR in the miss's own cycle, and the placement
-   finishes off the pipeline. A block miss, maintenance step or repair step leaves stage 3
-   for the decision entry, described under One-step decisions, and holds only its own
-   set until its new layout is written. A stall for a resource (MSHR, placement or
-   decision entry, update record, victim group, hold queue or near queue) stalls the
-   whole pipeline. Hits never stall it.
-#. A request to a set whose layout is still to be written waits in stage 2, and the
-   pipeline behind it waits too. The stage 3 CAM lookup of a younger request therefore
-   comes at least one cycle after the MSHR allocation of an older decision and always
-   sees the new entry.
+   placement. Stage 3 starts a placement entry in the miss's own cycle, the MSHR is
+   allocated then or as soon as every older entry has its MSHR, and the placement entry
+   finishes the layout off the pipeline. A block miss, maintenance step or repair step
+   leaves stage 3 for the decision entry, described under One-step decisions. Up to two
+   placements and one decision are in flight at once, each on its own set, and they hand
+   off in decision order (Structural decisions in flight). A stall for a resource (MSHR,
+   placement or decision entry, update record, victim group, hold queue or near queue)
+   stalls the whole pipeline. Hits never stall it.
+#. A request to a set that an entry in flight holds waits in stage 2, and the pipeline
+   behind it waits too. The only exception is a request that attaches to a placement.
+   The stage 3 CAM lookup of a younger request therefore comes at least one cycle after
+   the MSHR allocation of an older decision of its set and always sees the new entry.
 #. A decision hands at most one MSHR allocation, one victim group and one hold insert.
-   The three hand-offs are raised together, and only when every receiver is ready, so a
-   hand-off is never raised and then withdrawn. Every block miss takes a new MSHR
-   chained behind the older operations of its set. The miss engine never merges a block
-   miss into an older MSHR.
+   The hand-offs of one decision are raised together, and only when every receiver is
+   ready, so a hand-off is never raised and then withdrawn. Every block miss takes a new
+   MSHR chained behind the older operations of its set. The miss engine never merges a
+   block miss into an older MSHR.
 #. A request is held when its line is pending in a live CAM entry, and it is tagged with
    the youngest MSHR that moves the line. The demanded request of a miss is held on its
    own new MSHR. A CAM entry lives until its MSHR retires, and an MSHR retires only after
    it has raised ``op_ready`` and none of its requests is left in the hold queue. A
    younger request to the line is therefore held behind the older ones and released
    after them.
-#. A held request is released by its own MSHR, line by line. It becomes eligible once
-   the MSHR has handed the near scheduler the write that puts its line into its final
-   slot, which is the fill write of a fetched line, the shift write of a line above the
-   demanded line or the relocation write of a neighbor line. The near scheduler keeps the
-   request behind that write because both touch the same slot, and no later step of the
-   operation touches that slot again. The requests of a line that no write of the
-   operation places are released at ``op_ready``. These are the demanded line of a full
-   write and a line whose far read failed, and the requests of a failed line are answered
-   SLVERR except a full write. The hold queue releases the oldest eligible request, so
-   the requests of one line of one MSHR leave in decision order. A report of one MSHR never releases a request held on another. When
-   two operations move one line, the younger one hands its writes only after the older
-   one has released its held requests, so their requests leave in decision order.
+#. A held request is released by its own MSHR, line by line. It becomes eligible once the
+   MSHR has handed the near scheduler the write that puts its line into its final slot,
+   which is the fill write of a fetched line, the shift write of a line above the demanded
+   line or the relocation write of a neighbor line. The near scheduler keeps the request
+   behind that write because both touch the same slot, and no later step of the operation
+   touches that slot again. The requests of a line that no write of the operation places
+   are released at ``op_ready``. These are the demanded line of a full write and a line
+   whose far read failed. The requests of a failed line are answered SLVERR up to its
+   first full write, and the full write and every request after it are served, because the
+   full write defines the whole line (Failed far reads). The hold queue releases the
+   oldest eligible request, so the requests of one line of one MSHR leave in decision
+   order. A report of one MSHR never releases a request held on another. When two
+   operations move one line, the younger one hands its writes only after the older one has
+   released its held requests, so their requests leave in decision order.
 #. The miss engine reports a placed line one cycle after the near scheduler takes its
    write. The report sets a bit in one of two line vectors of the MSHR, one for its own
    super-block and one for the relocated neighbor, which are cleared at allocation. The
@@ -179,9 +185,11 @@ below are the ones the units rely on.
    relocation. The look-up is registered to keep the insert path short.
 #. An MSHR can retire after a younger request has found it at the stage 3 lookup and
    before that request reaches stage 4. Stage 4 then sends the request to the near
-   scheduler as a hit, because its line is already in place. Retirement is not delayed
-   for such a request, because a stalled stage 4 request could then wait on a hold queue
-   filled by a younger MSHR of the same set.
+   scheduler as a hit, because its line is already in place, unless the line failed. Stage
+   4 checks the decision failure of every live MSHR and every repair record again, and a
+   request to a failed line is answered SLVERR (Failed far reads). Retirement is not
+   delayed for such a request, because a stalled stage 4 request could then wait on a hold
+   queue filled by a younger MSHR of the same set.
 #. Within one set, an operation hands its near operations only after every older
    operation of the set has finished handing, including the release of every request
    held on an older MSHR.
@@ -193,52 +201,173 @@ below are the ones the units rely on.
 #. A far read whose line is still to be written back by a victim record decided before
    the read's MSHR never goes to the far port. It takes the data of the youngest such
    record from the write-back buffer, waiting for the read-out when needed. Records
-   decided after the MSHR are ignored. Far read buffer entries are reserved one at a
+   decided after the MSHR are ignored. A victim group is visible to this look-up from
+   the cycle after its hand-off, which is the earliest cycle in which a younger miss of
+   the same set can take its MSHR. Far read buffer entries are reserved one at a
    time in MSHR allocation order, and an MSHR reserves only after every older MSHR has
    reserved all of its far reads.
 #. Far writes of one line are issued in decision order, each only after the B of the
    one before. The write-back engine enforces this itself, so an MSHR never waits for a
    write-back, also when it issues no far read (a full write with a one-line footprint).
-#. Every read answers through the response buffer entry reserved at its acceptance. A
-   held read on a line that its MSHR fetches is attached to that line until the line
-   arrives or a write is held on it. When the far fill arrives, every attached read gets
-   a copy of the line from the far read buffer, or SLVERR if the far read failed, without
-   waiting for the rest of the fill. Any other held request, including a held write and
-   every request on the line after it, is released to the near scheduler in decision
-   order once its own line has been placed. A far read buffer entry is freed once both the
-   near fill write and the last copy have read it. No far read buffer entry or MSHR waits
-   for the upstream RREADY.
+#. Every read answers through the response buffer entry reserved at its acceptance. A held
+   read on a line that its MSHR fetches is attached to that line until the line arrives or
+   a write is held on it. When the far fill arrives, every attached read gets a copy of
+   the line from the far read buffer, or SLVERR if the far read failed, without waiting
+   for the rest of the fill. A held read whose line has already arrived, for example while
+   its placement was still in flight, is not attached. It goes to the hold queue and is
+   served from the row after the fill write. Any other held request, including a held
+   write and every request on the line after it, is released to the near scheduler in
+   decision order once its own line has been placed. A far read buffer entry is freed once
+   both the near fill write and the last copy have read it. A failed fill is written to
+   its slot as well, so its entry is freed in the same way. No far read buffer entry or
+   MSHR waits for the upstream RREADY.
 #. A write is acknowledged when its near write returns its B.
+
+Structural decisions in flight
+==============================
+
+The tag pipeline has two placement entries (``plc_tag_place``) and one decision entry
+(``plc_tag_decide``). Stage 3 starts a super-block miss in a free placement entry and a
+block miss, maintenance step or repair step in the decision entry. An entry holds the
+set of its request from its start until its hand-off, and it holds no other set. A
+request to a held set waits in stage 2, so no two entries are ever busy on one set, and
+a stage 3 request that starts an entry is always of a set that no entry holds. Requests
+to other sets pass, hits included.
+
+Stage 2 compares its set with every busy entry that does not hand off in the same cycle
+and with a structural request in stage 3, which may start an entry in that cycle. A
+request in stage 2 during the hand-off takes the written layout through the hand-off
+forward. A request that read the bank in the hand-off cycle, while the layout went into
+the bank write buffer, takes it in stage 2 through the write buffer forward.
+
+Hand-off order
+--------------
+
+Every entry takes a place in a three-deep order queue when it starts, in stage 3 order.
+Only the entry at the head of the queue may hand off, and it leaves the queue in its
+hand-off cycle, so the next entry can hand off one cycle later. The hand-off is one
+cycle in which the entry does all of the following:
+
+* writes its layout into the tag bank,
+* hands its victim group and its held request,
+* sends the placement message, which enters a deferred MSHR and its group into the set
+  chain, or allocates the MSHR of a block miss,
+* fills the update record of a one-step decision,
+* emits the trace and the counter events, and frees a repair record or ends a
+  maintenance walk.
+
+The hand-off waits until every receiver it needs is ready (MSHR, victim group, hold
+queue). Set chain entries, victim groups, hold inserts, traces and counter events are
+therefore in decision order. The update records are reserved at the start in stage 3
+order, so the predictor is also written in decision order, whenever a record is filled.
+
+MSHR allocations stay in decision order as well. A block miss allocates its MSHR at its
+hand-off. A placement allocates its MSHR at its start when every older entry already has
+one and an MSHR is free. Otherwise it starts without one and is linked later, in the
+first cycle in which it is the oldest entry without an MSHR and an MSHR is free. The
+placement keeps the MSHR request of its miss for that cycle. Only one allocation is made
+per cycle, and the older entry always goes first. A placement that starts behind a block
+miss therefore leaves stage 3 at once and takes its MSHR one cycle after the block miss
+hands off at the earliest. Maintenance and repair steps take no MSHR and never hold a
+placement back. A block miss that starts behind two placements is allocated after both
+of them, because it hands off after them, and a placement hands off only once it is
+linked.
+
+A placement without an MSHR takes no attached requests, because the hazard CAM has no
+entry for its super-block yet. Requests to its set wait in stage 2 until it is linked.
+Its far reads start when it is linked.
+
+The head waits only for receivers that older, already handed operations free. A younger
+entry holds no victim group, no MSHR that the head needs (an entry is linked only when
+every older entry has an MSHR) and at most the hold queue entries of the requests attached
+to it, which the attach limit bounds (Super-block miss placement). The head therefore
+always hands off in the end, and a younger entry never waits on a resource held by a still
+younger one. An MSHR that the head waits for can be held by a failure whose repair step is
+behind the head, but not every MSHR at once (Failed far reads).
+
+Shared ports
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Sharing
+   * - Tag bank write
+     - The head entry at its hand-off, ahead of a hit in stage 3. The hit waits one cycle
+       when both write one bank. A hit that has waited once goes first in the next cycle
+       and the head waits, so hand-offs delay a hit by one cycle at most.
+   * - Bank read refusal
+     - Counts the hit in stage 3 and the head entry, because only the head can write in
+       that cycle.
+   * - Hold output
+     - A held request in stage 4 first, then the head entry. While the head entry waits
+       only for the hold output, because stage 4 has it or the hold queue is full, hits
+       and attached requests stay in stage 3. Stage 4 empties, and the head entry takes
+       the next free hold queue entry.
+   * - MSHR allocation
+     - The oldest entry without an MSHR, which is the block miss at its hand-off or a
+       placement being linked. A super-block miss in stage 3 is allocated directly only
+       when no entry is waiting for an MSHR.
+   * - Victim selector
+     - One placement start per cycle. Answers return in request order after
+       ``VSEL_LATENCY`` cycles and go to the oldest placement waiting for one.
+   * - Update queue
+     - Three writers in one cycle. The request leaving stage 3 writes the tail, either
+       the reservation of a new entry or the early update of a hit or attached request.
+       The placement whose layout was built in the previous cycle and the decision at its
+       hand-off fill their reserved records through two fill ports. Only the tail write
+       needs a free record, and the stage 3 request waits when none is free.
+
+Reset clears every entry, the order queue, the queue of victim selector answers, the
+attach copies and their counts, the lookup state, the update queue with its reserved
+records and the valid bits of the tag bank write buffers, so no hand-off is left half
+made. The MSHRs, far reads and victim groups that an
+entry started before the reset are cleared by the reset of their own units. Far responses
+to transfers issued before the reset are outside the tag pipeline and follow Porgy-LLC
+Slice Interface, section Reset.
 
 Super-block miss placement
 ==========================
 
-Stage 3 allocates a super-block miss in the miss's own cycle, and the placement unit
-(``plc_tag_place``) finishes it off the main path. The allocation takes an MSHR, a
-placement entry and a record in the predictor update queue. The MSHR receives the set,
-tag, demanded line, footprint and fetch vector, so its far reads start at once. They
-need line addresses and far read buffer entries, but not slots. The miss engine keeps
-``go`` low for the MSHR until the placement sends its start slot, so no near operation of
-the MSHR starts earlier. A fill that returns before the placement is parked with its
-offset from the start slot, and the start is added when the fill is taken.
+Stage 3 starts a super-block miss in the miss's own cycle, and a placement entry
+(``plc_tag_place``) finishes it off the main path. The start takes a free placement entry
+and a record in the predictor update queue, and it waits until stage 4 is empty or
+moving on. An older hit waiting in stage 4 can read or write a line of the set that the
+placement evicts or covers, and hits do not enter the set chain, so its near access must
+reach the near scheduler first. The placement takes an MSHR in the same cycle, or later
+by the rule under Hand-off order. The MSHR receives the set, tag, demanded line,
+footprint and fetch vector, so its far reads start at once. They need line addresses
+and far read buffer entries, but not slots. The miss engine keeps
+``go`` low for the MSHR until the placement message brings the start slot, so no near
+operation of the MSHR starts earlier. ``op_ready`` also waits for ``go``, so an MSHR
+without near operations (a full write with a one-line footprint, or every far read
+failed) cannot retire before its placement message. By then its demanded request is in
+the hold queue. A fill that returns before the placement message
+is parked with its offset from the start slot, and the start is added when the fill is
+taken.
 
-The footprint comes from a predictor lookup made when the miss moves from stage 2 to
-stage 3, and the result is used in its arrival cycle, one cycle after the miss reaches
-stage 3. That early lookup is made only when every older update has reached the
-predictor and stage 3 queues no update in the same cycle. Otherwise stage 3 makes the
-lookup once the update queue has drained. A placement in flight keeps the queue from
-draining until its record is filled and handed, so a younger lookup waits for it.
+The footprint comes from the predictor, or from the youngest update still queued in the
+tag pipeline. The lookup is made when the miss moves from stage 2 to stage 3 unless an
+older update that has not reached the predictor can still change its answer. This is the
+case when an older record, or the update that stage 3 queues in the same cycle, can hold a
+key of the same history set (``pred_index``). A filled record holds known keys. A reserved
+record can hold the key of its own request and the key of every resident of its set,
+because any of them can be an evicted victim or take an early update. If the youngest such
+update is the early update of a filled record, or the early update that stage 3 queues in
+the same cycle, and it has exactly the key of the miss, the lookup needs no table. A
+reserved record that can hold the key always makes the lookup wait. The result is a hit
+with that update's used lines, and the miss can start its placement in its first stage 3
+cycle. Otherwise the lookup waits in stage 3 until no such update is left outside the
+predictor. The rules of the predictor's own queue are under Footprint predictor.
 
-The placement asks the victim selector in the allocation cycle with the policy of that
+The placement asks the victim selector in its start cycle with the policy of that
 cycle, and it keeps the thresholds of that cycle. A marker that passes the placement
 therefore changes neither its victims nor its levels. When the result arrives, the
-unit builds the layout, the victim group, the held demanded request, the trace and the
-update batch, and it fills its update record in the next cycle. In one later cycle it
-writes the bank, hands the group and the held request, and sends the start slot to the
-miss engine. The miss engine enters the MSHR and the group into the set chain in that
-cycle, and no other decision of the set can come between the allocation and this point.
-The placement has the bank write port and the hold output ahead of stages 3 and 4. One
-placement is in flight at a time.
+entry builds the layout, the victim group, the held demanded request, the trace and the
+update batch, and it fills its update record in the next cycle. It hands off when it is
+at the head of the order queue (Structural decisions in flight).
 
 .. list-table::
    :header-rows: 1
@@ -247,60 +376,98 @@ placement is in flight at a time.
    * - Cycle
      - Event
    * - t
-     - Allocation in stage 3. The victim selector is asked, and the far reads may start.
+     - Start in stage 3. The victim selector is asked. When the MSHR is allocated in
+       this cycle, the far reads may start.
    * - t + ``VSEL_LATENCY``
      - The victim selector answers, and the layout is built.
    * - t + ``VSEL_LATENCY`` + 1
-     - The update record is filled. The layout is written, at the earliest.
+     - The update record is filled. The entry hands off at the earliest, if it has its
+       MSHR.
+
+Attached requests
+-----------------
 
 While the placement is in flight, a younger read or write to the new super-block whose
 line is in the footprint attaches to it, unless it asks for the demanded line. It
 passes stages 2 and 3, finds the new MSHR in the hazard CAM and goes to the hold output
-like any held hit. Its line state change and its early update are applied to a copy of
-the new entry (``plc_tag_attach``), which the placement merges into the layout it
-writes. The early update is queued behind the placement's record, so the table is still
-written in acceptance order. An attached request that reaches stage 4 before the start
-slot is known waits there for it, and the placement waits while an attached request is
-in stage 3.
+like any held hit. Each placement entry keeps a copy of its new tag entry
+(``plc_tag_attach``) to which the line state change and the early update of its attached
+requests are applied, and the entry merges the copy into the layout it writes. An
+attached request counts its level with the thresholds in force at its own place in the
+acceptance order, like a hit. Its early update takes a record at the tail of the update
+queue when it leaves stage 3, like the early update of a hit, so it is written after the
+records of every older decision, including placements younger than its own.
 
-Attached requests wait in the hold queue for an MSHR whose placement still needs a hold
-queue entry of its own. At most ``HOLD_ENTRIES`` / 2 requests therefore attach to one
-placement, and later ones wait in stage 2. The other entries hold requests of older
-operations, which drain without the placement, so its demanded request always finds
-room.
+A request can attach only while its placement is open, which ends in the hand-off cycle.
+A request to the set that leaves stage 2 in the hand-off cycle does not attach. It takes
+the written layout through the forward, like every other request to the set.
+
+An attached request never holds back the hand-off. An attached request that is in stage
+3 during the hand-off has its line state and level merged into the layout written,
+whether it leaves stage 3 in that cycle or later. Its own copy update and early update
+then follow when it leaves stage 3, and they change nothing in the bank because the
+written layout already contains them. Such a request is then decided on the hazard CAM
+like a hit, with its slot counted from the known start. It is held on the MSHR while the
+CAM finds it, and it goes to the near scheduler as a hit once the MSHR has retired
+(Ordering model, item 7).
+
+An attached request does not wait for the start slot either. Stage 4 sends it to the
+hold output with the line's offset from the start slot and the ``rel`` flag set. An
+attached read is answered from the far read buffer and never needs the slot. A request
+that goes to the hold queue gets the start of its MSHR added when it is released. A
+request held on an MSHR can only be released after that MSHR has received its placement
+message, so the start is known by then.
+
+Requests held on an MSHR whose placement is still in flight stay in the hold queue
+until the placement hands off, and the head placement needs one hold queue entry of its
+own. At most ``HOLD_ENTRIES`` / 2 requests (16) are therefore attached to all placements
+in flight together, and a request that would pass that count waits in stage 2. The
+other entries hold requests of handed operations, which drain without any entry in
+flight, so the demanded request of the head always finds room.
 
 Every other request to the set waits in stage 2 until the layout is written, and then
-takes it through the forward. Requests to other sets pass.
+takes it through the forward.
 
 One-step decisions
 ==================
 
-Block misses, maintenance steps and repair steps are decided in one step by
-``plc_tag_decide``. The request leaves stage 3 for the decision entry once no
-placement or older decision is in flight and stage 4 is empty or moving on. At that
-point it takes its order number, captures the thresholds, and reserves its predictor
-update record. The decision then asks the block-miss selector (3 cycles) or builds the
-maintenance or repair layout (1 cycle), and hands the MSHR, the victim group and the held
-request together when every receiver is ready. In that cycle it writes the tag bank,
-fills its update record and emits the trace, and the next decision can leave stage 3 in
-the same cycle.
+Block misses, maintenance steps and repair steps are decided in one step by the decision
+entry (``plc_tag_decide``). The request leaves stage 3 for the entry once the entry is
+free or hands off in the same cycle, an update record is free, and stage 4 is empty or
+moving on. Placements in flight do not hold it back, except for a maintenance step (see
+below). At that point it takes its order number and its place in the order queue, captures
+the thresholds and reserves its predictor update record. The decision then asks the
+block-miss selector (3 cycles) or builds the maintenance or repair layout (1 cycle). It
+hands the MSHR, the victim group and the held request together at the head of the order
+queue, when every receiver is ready. In that cycle it writes the tag bank, fills its
+update record and emits the trace, and the next decision can leave stage 3 in the same
+cycle.
 
 While the decision is in flight its set is held like a placement's. A younger request
 to the set waits in stage 2 and takes the new layout through the forward, and requests
 to other sets pass, hits included. The stage 4 condition keeps an older hit's near
-access to the set ahead of the decision's near operations. A hit waits one cycle when
-the decision writes the hit's bank, and it stays out of stage 4 while the decision waits
-for the hold output that stage 4 has.
+access to the set ahead of the decision's near operations.
 
-The placement entry and the decision entry are never busy together. A super-block miss
-waits in stage 3 while a decision is in flight, and a decision waits while a placement
-is, so MSHR allocations, set chain entries, hold inserts and traces stay in decision
-order. Two structural decisions in a row therefore still stop stage 3 for the second
-one until the first has handed its layout.
+A maintenance step waits in stage 3 until no other entry is busy and a victim group is
+free, because its trace is the only record of its place in the acceptance order. Behind
+an entry or a victim group that it waits for, that record could come long after younger
+hits of other sets were answered. Only hand-offs take victim groups, and nothing can
+hand off ahead of the step, so the group is still free when the step hands off, one or
+two cycles after it leaves stage 3. A repair step does not wait in this way. The
+reference model applies a repair when the slice traces it, and the tag dump is compared
+only in runs without injected errors (Porgy-LLC Test Plan), so a repair traced after
+younger hits were answered is not checked for its place in the order.
 
-The placement and the decision unit of these steps (``plc_tag_decide``) take the evicted
-residents in start order, their victim group fields and their line counts from one shared
-block (``plc_victim_list``).
+A super-block miss that arrives in stage 3 behind a block miss starts its placement at
+once and is linked to its MSHR after the block miss has handed off (Hand-off order). A
+second block miss waits in stage 3 until the decision entry is free, so a stream of block
+misses over many sets is decided at about one per selector round trip.
+
+Each placement entry and the decision entry has its own copy of one block
+(``plc_victim_list``), which lists the evicted residents in the order of their start
+slots with their victim group fields and line counts. The copies share no state, so an
+entry never waits for another one to build its victims. Block-miss cases do not depend
+on the victim policy, so the decision entry captures only the thresholds.
 
 Near port batching
 ==================
@@ -348,7 +515,8 @@ Failed far reads
 ================
 
 The far scheduler marks a fill whose far R carried an error, and the fill is still written
-into its slot. The miss engine (``plc_mshr_fail``) then keeps the following state per MSHR.
+into its slot. The miss engine (``plc_mshr_fail``) then keeps the following state per
+MSHR.
 
 .. list-table::
    :header-rows: 1
@@ -358,9 +526,9 @@ into its slot. The miss engine (``plc_mshr_fail``) then keeps the following stat
      - Use
    * - Release failure
      - Lines whose held requests are answered SLVERR when the hold queue releases them.
-       Set in the MSHR that issued the failed read and in every younger live MSHR that moves
-       the line, own super-block or relocated neighbor. A full write leaving the hold queue
-       clears the bit in its MSHR and in the younger ones.
+       Set in the MSHR that issued the failed read and in every younger live MSHR that
+       moves the line, own super-block or relocated neighbor. A full write leaving the
+       hold queue clears the bit in its MSHR and in the younger ones.
    * - Decision failure
      - Failed lines with no full write decided since the miss. Stage 3 checks every hit
        against it and marks the request failed, and stage 4 checks again before it sends a
@@ -600,17 +768,17 @@ of a miss names the MSHR allocated in the same cycle, so its line state is taken
 the allocation hand-off. Every other request goes to the hold queue unchanged.
 ``hold_ready`` is the hold queue's ready, which never depends on the request.
 
-The attached reads of one (MSHR, line) form a list through a 256-entry link RAM
-indexed by response buffer entry. A list is kept by its last read, and each read links
-to the one attached before it, so attaching takes one cycle and no table is searched.
-The per-line tails sit in two ``plc_ram_1r1w`` copies that take the same writes, one
-read by attaches and one by fills, because both can read a tail in one cycle. An attach
-reads the old tail of its line in the cycle it writes the new one, and the link RAM is
-written one cycle later. Per-line flags stay in registers. Arrival and write-seen bits per (MSHR, line) are
+The attached reads of one (MSHR, line) form a list through a 256-entry link RAM indexed by
+response buffer entry. A list is kept by its last read, and each read links to the one
+attached before it, so attaching takes one cycle and no table is searched. The per-line
+tails sit in two ``plc_ram_1r1w`` copies that take the same writes, one read by attaches
+and one by fills, because both can read a tail in one cycle. An attach reads the old tail
+of its line in the cycle it writes the new one, and the link RAM is written one cycle
+later. Per-line flags stay in registers. Arrival and write-seen bits per (MSHR, line) are
 cleared at allocation. When the fill of a line arrives, the line's far read buffer entry
-is pinned, and one cycle later, once the tail has been read, its list moves to a
-register indexed by that entry. The MSHR can
-therefore retire and be reused while its copies are still pending.
+is pinned, and one cycle later, once the tail has been read, its list moves to a register
+indexed by that entry. The MSHR can therefore retire and be reused while its copies are
+still pending.
 
 One read is answered per cycle. When the near scheduler reads a pinned entry for its
 fill write, the same read data also serves the next read of that entry's list, so the
@@ -758,10 +926,12 @@ At most 64 near reads, 64 near writes and 160 far reads are outstanding.
 A tag write goes straight to its bank unless stage 1 reads that bank in the same cycle.
 It is then placed in the bank's two-entry write buffer, which forwards it to later reads.
 A read of a bank is refused while the buffered sets and the writes that can reach the
-bank in that cycle (a hit in stage 3 and the placement or decision in flight) add up to
-two. Only such a write can meet the read, so requests still in stage 2 are not counted.
-A full buffer takes no reads and drains whenever the bank port is otherwise idle.
-Such a refusal costs one cycle and is rare on spread traffic.
+bank in that cycle (a hit in stage 3 and the entry at the head of the order queue) add up
+to two. A write to a set that is already buffered merges into its entry and is not
+counted. Only such a write can meet the read, so requests still in stage 2 are not
+counted. A full buffer takes no reads and drains whenever the bank port is otherwise
+idle. A refusal costs one cycle. The merge rule keeps a run of hits to one set, such as
+the footprint reads right after a placement, from being refused every other cycle.
 
 Footprint predictor
 ===================
@@ -773,17 +943,18 @@ the same cycle, and the predictor takes one update per cycle. Updates wait in an
 eight-entry queue and are written strictly in the order they arrive. The tag pipeline
 hands them to the predictor one per cycle from its own queue of four records
 (``plc_tag_updates``), each record with the victims of a decision first and its early
-update last. A super-block miss reserves its record at allocation, and the placement
-fills it. A one-step decision reserves its record when it leaves stage 3 and fills it
-when it hands its layout. The queue stops at a reserved record until it is filled, so updates decided
-after the allocation queue behind it without stalling stage 3.
+update last. A super-block miss reserves its record when its placement starts, and the
+placement fills it. A one-step decision reserves its record when it leaves stage 3 and
+fills it when it hands its layout. The queue stops at a reserved record until it is
+filled, so updates decided after the start queue behind it without stalling stage 3.
 
 The table has two ports, where one would hold the bits, because a one-port table takes
 two cycles per update. When the hits of a stream cross a threshold one after another, each
 makes an early update, the records fill, and stage 3 stalls the hits behind them,
 which takes the hit latency past its target. With the second port, updates drain as fast
-as hits make them. Only a hit that makes an early update waits for room in the batch
-queue, and other hits pass while it is full.
+as hits make them. Only a hit that makes an early update waits in stage 3 for room in the
+update queue. Hits without an early update never wait for the queue, and no request
+passes an older one that waits.
 
 A read of a row in the cycle that row is written returns the old row. The predictor
 compares the two indices in the read cycle, and in the next cycle it takes the written row
@@ -795,9 +966,11 @@ later. It is never refused after the reset walk, and it takes the read port ahea
 head update, which starts one cycle later. The tag pipeline makes at most one lookup per
 decision, so updates lose at most one cycle per decision.
 
-A super-block miss issues its lookup once every older update has been handed to the
-predictor, which can be in the same cycle as the last of them (see Super-block miss
-placement). The lookup does not wait for those updates to be written. The queue entries
+A super-block miss issues its lookup once no older update that can hold a key of its
+history set is left in the tag pipeline's queue, which can be in the same cycle as the
+last of them is handed to the predictor (Super-block miss placement). Updates of other
+history sets change neither the row it reads nor its result, so the lookup does not wait
+for them, and it does not wait for any update to be written. The queue entries
 accepted up to and including the lookup's cycle are marked as older, and the result is
 formed from the row and the marked entries of the same history set. It is the result the
 lookup would have had if every marked update had been written first. An update leaves
@@ -848,8 +1021,12 @@ Budgets
    * - Hit throughput
      - Every stage of the hit path takes one line per cycle. Eight tag banks with write
        buffers remove most read and write conflicts, which leaves margin over 0.9
-       responses per cycle. A read delayed by a full tag-bank write buffer takes one cycle more
-       than the hit path below, which can exceed the latency target under full hit load.
+       responses per cycle. A read delayed by a full tag-bank write buffer takes one cycle
+       more than the hit path below, and a hit behind hand-offs to its bank one more. Both
+       can exceed the latency target under full hit load beside structural decisions. A
+       hit that makes an early update while every update record is taken waits for a
+       record, which can take as long as the oldest reserved record waits for its victim
+       group. The latency target is met only without such waits.
    * - Predictor updates
      - One per cycle, which needs the 1R1W history table, so the early updates of a hit
        stream never stall stage 3. Under the hit_stream load the test measures a maximum
@@ -859,13 +1036,16 @@ Budgets
      - 160 reads over 150 cycles allow 1.07 lines per cycle. At 16-line footprints, 90%
        busy needs one super-block miss every 17.8 cycles, with about 11 MSHRs busy. A
        stream that also reads its footprint lines spends 16 pipeline cycles per
-       super-block, so the decision stall must stay below 1.8 cycles per miss. The
-       miss_stream_fp test measures 0.801 busy, which is 20 pipeline cycles per
-       super-block. Two cycles are lost while the miss waits in stage 3 for its
-       predictor lookup and the next footprint read waits in stage 2. Two more are lost
-       while the first attached read waits in stage 4 for the start slot, which arrives
-       ``VSEL_LATENCY`` cycles after the allocation. An early lookup alone gains nothing,
-       because the next miss then waits for the one placement entry.
+       super-block, so the decision stall must stay below 1.8 cycles per miss. The miss
+       takes its footprint from the update of the last footprint read when both share a
+       key, and the attached reads pass stage 4 without the start slot, so neither costs a
+       stage 3 cycle. ``miss_stream_fp`` measures 0.941 busy on 2,048 and on 64 sets
+       (``make test-top``). Over dirty victims a placement can wait for a victim group
+       while the next miss starts in the second placement entry. A stream that writes its
+       footprint lines instead is not covered. Each write to a pending line holds a hold
+       queue entry and a write-data buffer entry (32 each) for about a far latency, so
+       such a stream reaches about 32 / 150 writes per cycle and the far read channel
+       about 0.2 busy.
    * - Response buffer
      - About 210 entries in use on a miss stream that reads its footprint.
    * - Write-back buffer

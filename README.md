@@ -186,11 +186,12 @@ and a far latency of 150 cycles.
 | Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.0, maximum 46 on 64 sets | `make test` (`hit_stream`) |
 | Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 48 on all four builds it runs, no hit over | `make test` (`bm_overlap`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
-| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.801 (missed) | `make test` (`miss_stream_fp`) |
-| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.800 on 2,048 sets, 0.800 on 64 sets (missed) | `make test` (`miss_stream_dirty`) |
+| Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.941 on 2,048 sets, 0.941 on 64 sets | `make test-top` with `COVERAGE=0` (`miss_stream_fp`) |
+@@DIRTY_ROW@@
 | Block misses decided per 100 cycles, two per set over 512 sets | None stated, a figure | 9.67 by reads, 25.00 by full writes, with one structural decision at a time | `make test` (`bm_stream`) |
-| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 44.0 with `NEAR_BATCH` 8, 46.6 with 1 | `make test` (`batching`) |
-| Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
+| Block misses decided per 100 cycles, one per set over 256 sets | None stated | 9.9 at a far latency of 150 cycles, 25.0 at 10, and 40.1 decisions when a super-block miss follows each block miss, on 2,048 sets | `make test-top` with `COVERAGE=0` (`bm_rate`) |
+@@BATCHING_ROW@@
+| Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test-top` with `COVERAGE=0` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
@@ -246,16 +247,7 @@ been synthesized since.
   all of it. ccache serves only repeated builds, because a mutated module changes almost
   every generated file of the top-level build. The run was not measured pinned to two
   cores.
-- The far read channel reaches only 0.801 when every footprint line is read after its
-  miss, and 0.800 when the victims are also dirty (`miss_stream_fp`, `miss_stream_dirty`,
-  listed). The footprint stream takes 20 pipeline cycles per super-block where 17.8 are
-  allowed. The miss waits 2 cycles in stage 3 for its predictor lookup, and the first
-  attached read waits 2 cycles in stage 4 for the start slot. The dirty stream is held by
-  the same placement. Signal counters bound into a copy of the testbench (not committed)
-  saw no cycle in which the near scheduler's queue was full or one of its producers
-  waited, the victim read-out waited or a far write waited. A write-back buffer entry
-  lives about 198 cycles, so the 192 entries carry at most about 0.97 dirty lines per
-  cycle, close to the 0.9 that the target needs.
+@@DIRTY_KNOWN@@
 - `m5_reuse` forces a stage 4 request whose MSHR retires and is allocated again while
   it waits for the near port (Design Review, row M5) as far as the ports allow. The MSHR
   index and the stage of the read are not visible at the ports. A copy of the slice
@@ -277,25 +269,56 @@ been synthesized since.
   watchdog reports. `pipe_placement_after_s4` runs only on builds with 16 tags and 64-line
   super-blocks, because the hit makes its resident the most recent one, and only a
   `MAX_AVG` run of four residents with high ranks around it can then evict it.
-- Structural decisions are taken one at a time. A block miss, maintenance step or repair
-  step leaves stage 3 and holds only its set, but the placement entry and the decision
-  entry are never busy together, so a second structural decision waits in stage 3, and
-  the requests behind it wait too, until the first has handed its layout. A super-block
-  miss also waits while the previous placement is in flight, because there is one
-  placement entry. At most 16 requests (half the hold queue) attach to one placement,
+- Two placements and one block miss, maintenance step or repair step can be in flight,
+  each on its own set, but a second block miss waits in stage 3 until the decision entry
+  hands off, so block misses over many sets are decided at most one per four cycles
+  (`bm_rate`). A placement that starts behind a block miss takes its MSHR only after the
+  block miss has handed off, and takes no attached requests until then. A maintenance
+  step leaves stage 3 only when no other entry is busy and a victim group is free. At
+  most 16 requests (half the hold queue) attach to the placements in flight together,
   and a request to the demanded line itself never attaches, so it waits for the layout.
+- The final RTL of the overlapped decisions ran the regression entries of the default
+  build, 64 sets, 64 sets with 16 tags and 256 sets with 32-line super-blocks
+  (`make test-top` with `COVERAGE=0`, 129 runs, 124 passed, 5 listed). The entries of the
+  other four builds, `make coverage`, `make mutants`, `make formal` and `make synth` were
+  not run on it.
+- A repair step can be traced after younger hits of other sets were answered, when it
+  waits at the head for a victim group. The testbench checks the trace position of
+  maintenance steps only, so the place of a repair step in the order is not checked.
+- A hit that makes an early update while every update record is taken waits in stage 3
+  for a record, which can take as long as a reserved record waits for its victim group.
+  The hit latency target is then missed. No test measures hits beside a placement that
+  waits for a victim group.
+- A stream of super-block misses that writes its footprint lines, instead of reading
+  them, is outside the far read budget. Every write to a pending line holds a hold
+  queue entry and a write-data buffer entry (32 each) for about a far latency, so such
+  a stream would reach about 0.2 far read busy. It has not been measured.
+- The deferred MSHR link of a placement behind a block miss, the first-come rule of a
+  hit against hand-offs to its bank, the stage 3 hold while the head waits for a full
+  hold queue and the maintenance start rule (Design Review, rows O14, O17 and O18) were
+  not reviewed again after they were written. No test builds three hand-offs to one
+  bank in a row or a full hold queue under a placement at the head.
+- `attach_limit` fails (listed). It expects more than 16 requests to be accepted while
+  one placement is in flight, but the placement now hands off 10 cycles after the miss
+  is accepted, when 7 of its 32 requests are in, because attached requests no longer
+  hold it back. Every response and the tag dump match the model. The attach limit is
+  reached only while a placement is held at the head of the order queue, which the test
+  does not arrange.
+- A super-block miss now waits in stage 3 while an older request waits in stage 4
+  (Design Review, row O1). No test builds the case where that older request touches a
+  line that the placement evicts, so the fix was read from the RTL and not simulated.
+  `dec_stage4` finds its calibration point through this rule.
 - `placement_overlap` reads its own tag-debug values with a poll loop that stops after
   3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
-- Per-row batching lowers the row switches only from 47.9 to 45.5 per 100 near operations
+- Per-row batching lowers the row switches only from 48.4 to 45.8 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
-- `r6_refetch` fails on 64 sets with 16 tags (seed 3, listed). The test slows the
+- `r6_refetch` on 64 sets with 16 tags (seed 3) depends on timing. The test slows the
   whole far port to keep the first fill out, so the 17 misses of that build keep every
-  MSHR busy. The hit on line 0 then waits to be accepted, and the repair step enters the
-  acceptance order ahead of it, as the specification requires. The slice and the model
-  agree, and the test's own check that the hit gets SLVERR fails. Holding only lines 1
-  to 15 of the first fill instead made the test stop on the watchdog, because the hit
-  is never accepted while those reads are held.
+  MSHR busy. It passes now because a placement starts without its MSHR, so the hit on
+  line 0 is accepted ahead of the repair step. When the hit waited to be accepted, the
+  repair step entered the acceptance order ahead of it, as the specification allows,
+  and the test's own check that the hit gets SLVERR failed.
 - `flush_traffic` checks only that some requests are accepted during a maintenance walk,
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
@@ -304,6 +327,13 @@ been synthesized since.
   predictor look-up to the read address of the 20 history macros (61 logic levels), has
   only 39.6 ps of margin at the slow corner, timed without wires. It crosses two
   units, so `make pnr` does not time it with placed wires either.
+- The overlapped decision path has not been synthesized. It adds a second placement
+  entry with its attach copy, and it puts the history-set compare of the queued update
+  records and the stage 4 condition of a placement on the early lookup path, beside
+  terms that were already there. The hit-first rule at a bank and the hold queue term of
+  the head also reach that path, because they decide whether a hit leaves stage 3 and so
+  whether stage 2 moves and looks up. The MSHR ready and the block-miss term no longer
+  reach it, because a placement can start without its MSHR.
 - Two properties are still proved only on the layouts of the whole-selector tasks (every
   tag valid, every resident 32 slots long): non-overlap of a placement by expansion under
   LRU_EXPAND and the MAX_MIN protection bound. For other layouts they rest on a written
