@@ -9,34 +9,47 @@ const
   GROUPS : 1;
   OPS : 3;
   HOLD_ENTRIES : 2;
-  REQUESTS : 2;
+  PLACES : 2;
+  REQUESTS : 3;
   UPDATES : 2;
+  HISTS : 2;
   ATTACH : HOLD_ENTRIES / 2;
 
-  -- Requests to set 1 are reads of the first SIDE_SBS super-blocks, which keeps its layouts few.
+  -- Requests to set 0 go to its first MAIN_SBS super-blocks. Requests to the sets above 0
+  -- are reads of the first SIDE_SBS super-blocks, which keeps their layouts few.
+  MAIN_SBS : 2;
   SIDE_SBS : 1;
 
   -- Writes go to the first WRITE_SBS super-blocks of set 0.
   WRITE_SBS : 2;
 
-  -- Set to 0 to leave out early predictor updates or policy markers. The update order and
-  -- policy capture checks need them.
+  -- Set to 0 to leave out early predictor updates or policy markers. The update order,
+  -- lookup and policy capture checks need them.
   EARLY_UPDATES : 1;
   POLICY_MARKERS : 1;
 
-  -- Set FAULT to 1..12 to replay a case with its rule taken out.
+  -- Set FAULT to 1..18 to replay a case with its rule taken out.
   -- 1 S3 lookup blind to the S4 allocation of the same cycle,
   -- 2 MSHR retires past a lookup hit still in S3 or S4,
   -- 3 one CAM entry per super-block, 4 no bypass into the S1 read,
   -- 5 no update record reserved at allocation,
   -- 6 placement reads the policy of its own cycle,
-  -- 7 no stage 3 wait behind an unplaced allocation,
+  -- 7 no stage 3 wait behind a placement in flight,
   -- 8 attached line state not merged into the placement,
   -- 9 no stage 3 wait behind a decision in flight,
-  -- 10 no update record reserved at decision hand-off,
-  -- 11 decision hand-off with an older request in the issue slot,
-  -- 12 decision and placement in flight together
+  -- 10 no update record reserved at decision start,
+  -- 11 decision start with an older request in the issue slot,
+  -- 12 any entry hands off, not only the oldest,
+  -- 13 set held only until the placement has built its layout,
+  -- 14 super-block miss allocated past a block miss in flight,
+  -- 15 predictor lookup never waits for queued updates,
+  -- 16 reserved record counted by its own key only,
+  -- 17 attacher in S4 not merged at the hand-off,
+  -- 18 attach limit counted per placement
   FAULT : 0;
+
+  LOOK_TABLE : UPDATES;
+  LOOK_WAIT : UPDATES + 1;
 
 type
   SetId : 0..SETS-1;
@@ -46,6 +59,8 @@ type
   SlotCount : 0..SLOTS;
   MshrId : scalarset(MSHRS);
   GroupId : scalarset(GROUPS);
+  PlaceId : scalarset(PLACES);
+  EntryCount : 0..PLACES;
   ChainIdx : 0..OPS-1;
   ChainLen : 0..OPS;
   HoldIdx : 0..HOLD_ENTRIES-1;
@@ -53,6 +68,9 @@ type
   StageId : 1..4;
   UpdateIdx : 0..UPDATES-1;
   UpdateLen : 0..UPDATES;
+  AheadCount : 0..UPDATES + PLACES + 1;
+  LookResult : 0..UPDATES + 1;
+  HistId : 0..HISTS-1;
   AttachCount : 0..ATTACH;
 
   LineState : enum { ABSENT, PRESENT, DIRTY };
@@ -78,6 +96,8 @@ type
     view : TagSet;
     camHit : boolean;
     camMshr : MshrId;
+    attach : boolean;
+    looked : boolean;
   end;
 
   OpKind : enum { OP_MSHR, OP_GROUP };
@@ -110,13 +130,20 @@ type
     mshr : MshrId;
   end;
 
-  -- The ahead count is a checker field that counts older decisions with an unwritten update.
+  -- The key of a record is its own super-block, written last, after the evicted neighbor
+  -- when victim is set. The ahead count and the seen flags are checker fields: older
+  -- decisions with an unwritten update, and history sets that a younger lookup read while
+  -- the record was still unfilled.
   UpdateRecord : record
     filled : boolean;
-    ahead : UpdateLen;
+    set : SetId;
+    sb : SbId;
+    victim : boolean;
+    seen : array [HistId] of boolean;
+    ahead : AheadCount;
   end;
 
-  -- The behind flag is a checker field set while an older decision has not handed off.
+  -- The older count is a checker field, the entries started earlier that have not handed off.
   Placement : record
     valid : boolean;
     kind : ReqKind;
@@ -131,8 +158,8 @@ type
     reserved : boolean;
     recorded : boolean;
     slot : UpdateIdx;
-    ahead : UpdateLen;
-    behind : boolean;
+    ahead : AheadCount;
+    older : EntryCount;
   end;
 
   Decision : record
@@ -143,8 +170,8 @@ type
     line : LineId;
     reserved : boolean;
     slot : UpdateIdx;
-    ahead : UpdateLen;
-    behind : boolean;
+    ahead : AheadCount;
+    older : EntryCount;
   end;
 
   -- The after flags are checker fields that mark operations decided after the issued hit.
@@ -168,12 +195,13 @@ var
   hold : array [HoldIdx] of HoldEntry;
   holdLen : HoldLen;
   draining : boolean;
-  place : Placement;
+  place : array [PlaceId] of Placement;
   dec : Decision;
   issue : Issue;
   update : array [UpdateIdx] of UpdateRecord;
   updateLen : UpdateLen;
   policy : boolean;
+  marked : boolean;
 
 -- Layout helpers
 
@@ -282,19 +310,6 @@ begin
   endforall;
 end;
 
--- Return the position of the youngest item of a set, or OPS when it has none
-function Youngest(st : SetId) : ChainLen;
-var y : ChainLen;
-begin
-  y := OPS;
-  for i : ChainIdx do
-    if i < chainLen then
-      if ItemSet(i) = st then y := i; end;
-    end;
-  endfor;
-  return y;
-end;
-
 function CamHit(st : SetId; s : SbId; l : LineId) : boolean;
 begin
   return exists m : MshrId do
@@ -302,7 +317,7 @@ begin
   endexists;
 end;
 
--- Return the youngest live MSHR moving the line
+-- Return the youngest live MSHR moving the line, a placement's MSHR being younger than the chain
 function CamMshr(st : SetId; s : SbId; l : LineId; oldest : boolean) : MshrId;
 var best : MshrId;
     found : boolean;
@@ -316,10 +331,12 @@ begin
       end;
     end;
   endfor;
-  if place.valid & place.set = st & mshr[place.mshr].pend[s][l] & !(oldest & found) then
-    best := place.mshr;
-    found := true;
-  end;
+  for p : PlaceId do
+    if place[p].valid & place[p].set = st & mshr[place[p].mshr].pend[s][l] & !(oldest & found) then
+      best := place[p].mshr;
+      found := true;
+    end;
+  endfor;
   assert found "CAM lookup without a hit";
   return best;
 end;
@@ -342,17 +359,6 @@ begin
     if !grp[g].live then n := n + 1; end;
   endfor;
   return n;
-end;
-
--- A block miss merges into the youngest operation of its set when that is an active MSHR of its super-block
-function CanMerge(t : TagSet; st : SetId; s : SbId; l : LineId) : boolean;
-var y : ChainLen;
-begin
-  if CaseOf(t, s) != BM_GROW | HasAbove(t, s, l) then return false; end;
-  y := Youngest(st);
-  if y = OPS then return false; end;
-  if chain[y].kind != OP_MSHR then return false; end;
-  return mshr[chain[y].mshr].state = M_ACTIVE & mshr[chain[y].mshr].sb = s;
 end;
 
 procedure PushMshr(m : MshrId);
@@ -397,6 +403,47 @@ begin
   undefine hold[holdLen];
 end;
 
+-- Entry helpers
+
+function Places() : EntryCount;
+var n : EntryCount;
+begin
+  n := 0;
+  for p : PlaceId do
+    if place[p].valid then n := n + 1; end;
+  endfor;
+  return n;
+end;
+
+function Entries() : 0..PLACES + 1;
+begin
+  return Places() + (dec.valid ? 1 : 0);
+end;
+
+function Held(st : SetId) : boolean;
+begin
+  return (dec.valid & dec.set = st) | exists p : PlaceId do place[p].valid & place[p].set = st endexists;
+end;
+
+function Attached() : 0..PLACES * ATTACH;
+var n : 0..PLACES * ATTACH;
+begin
+  n := 0;
+  for p : PlaceId do
+    if place[p].valid then n := n + place[p].attached; end;
+  endfor;
+  return n;
+end;
+
+-- Count a younger entry one step closer to the head once an entry hands off
+procedure HandedOff();
+begin
+  for p : PlaceId do
+    if place[p].valid & place[p].older > 0 then place[p].older := place[p].older - 1; end;
+  endfor;
+  if dec.valid & dec.older > 0 then dec.older := dec.older - 1; end;
+end;
+
 -- Issue slot checker
 
 -- Mark operations of the issued request's set that are decided while it waits
@@ -418,32 +465,56 @@ begin
   for g : GroupId do issue.afterGroup[g] := false; endfor;
 end;
 
--- Update queue and placement helpers
+-- Update queue
 
-procedure PushUpdate(filled : boolean; ahead : UpdateLen);
+function Hist(st : SetId; s : SbId) : HistId;
+begin
+  return (st + s) % HISTS;
+end;
+
+-- A filled record holds a key of the history set
+function Holds(r : UpdateRecord; h : HistId) : boolean;
+begin
+  return r.filled & (Hist(r.set, r.sb) = h | (r.victim & Hist(r.set, Other(r.sb)) = h));
+end;
+
+-- The last key of the history set that a filled record writes
+function LastKey(r : UpdateRecord; h : HistId) : SbId;
+begin
+  if Hist(r.set, r.sb) = h then return r.sb; end;
+  return Other(r.sb);
+end;
+
+-- An unfilled record can hold the key of its own request and of every resident of its set
+function CanHold(r : UpdateRecord; h : HistId) : boolean;
+var n : SbId;
+begin
+  n := Other(r.sb);
+  if Hist(r.set, r.sb) = h then return true; end;
+  return FAULT != 16 & sram[r.set].res[n].valid & Hist(r.set, n) = h;
+end;
+
+procedure PushUpdate(filled : boolean; ahead : AheadCount; st : SetId; s : SbId; victim : boolean);
 begin
   assert updateLen < UPDATES "update queue overflow";
   update[updateLen].filled := filled;
+  update[updateLen].set := st;
+  update[updateLen].sb := s;
+  if filled then update[updateLen].victim := victim; end;
+  for h : HistId do update[updateLen].seen[h] := false; endfor;
   update[updateLen].ahead := ahead;
   updateLen := updateLen + 1;
 end;
 
--- Fill the entry's update record and forward its layout into every stage of the set
-procedure ForwardLayout(st : SetId);
+-- Fill a reserved record, and fail when a younger lookup has read a history set it writes
+procedure FillRecord(j : UpdateIdx; victim : boolean);
 begin
-  for i : StageId do
-    if i >= 2 & pipe[i].valid & pipe[i].set = st then pipe[i].view := sram[st]; end;
+  update[j].filled := true;
+  update[j].victim := victim;
+  for h : HistId do
+    assert !(update[j].seen[h] & Holds(update[j], h)) "lookup missed an older update of its history set";
+    update[j].seen[h] := false;
   endfor;
-end;
-
-procedure WriteLayout(st : SetId; reserved : boolean; slot : UpdateIdx; ahead : UpdateLen);
-begin
-  if reserved then
-    update[slot].filled := true;
-  else
-    PushUpdate(true, ahead);
-  end;
-  ForwardLayout(st);
 end;
 
 -- Write the oldest record to the predictor table, never past an unfilled one
@@ -459,16 +530,19 @@ begin
     endfor;
     updateLen := updateLen - 1;
     undefine update[updateLen];
-    if place.valid then
-      if place.reserved & place.slot = 0 then
-        place.reserved := false;
-        place.recorded := true;
-      elsif place.reserved then
-        place.slot := place.slot - 1;
-      elsif place.ahead > 0 then
-        place.ahead := place.ahead - 1;
+    for p : PlaceId do
+      if place[p].valid then
+        if place[p].reserved & place[p].slot = 0 then
+          place[p].reserved := false;
+          place[p].recorded := true;
+          undefine place[p].slot;
+        elsif place[p].reserved then
+          place[p].slot := place[p].slot - 1;
+        elsif place[p].ahead > 0 then
+          place[p].ahead := place[p].ahead - 1;
+        end;
       end;
-    end;
+    endfor;
     if dec.valid then
       if dec.reserved then
         dec.slot := dec.slot - 1;
@@ -480,47 +554,130 @@ begin
 end;
 
 -- Older decisions with an unwritten update, unreserved entries included
-function UpdatesAhead() : UpdateLen;
-var n : UpdateLen;
+function UpdatesAhead() : AheadCount;
+var n : AheadCount;
 begin
   n := updateLen;
-  if place.valid & !place.reserved & !place.recorded then n := n + 1; end;
+  for p : PlaceId do
+    if place[p].valid & !place[p].reserved & !place[p].recorded then n := n + 1; end;
+  endfor;
   if dec.valid & !dec.reserved then n := n + 1; end;
   return n;
 end;
 
-function IsAttach(x : Stage) : boolean;
+-- Predictor lookup
+
+-- Return the record that answers the lookup, LOOK_TABLE when no queued update can change
+-- the answer, or LOOK_WAIT
+function LookupSource(st : SetId; s : SbId) : LookResult;
+var h : HistId;
+    y : UpdateIdx;
+    found : boolean;
 begin
-  return place.valid & x.set = place.set & x.sb = place.sb & x.line > place.line;
+  if FAULT = 15 then return LOOK_TABLE; end;
+  h := Hist(st, s);
+  found := false;
+  for j : UpdateIdx do
+    if j < updateLen then
+      if update[j].filled & Holds(update[j], h) | !update[j].filled & CanHold(update[j], h) then
+        y := j;
+        found := true;
+      end;
+    end;
+  endfor;
+  if !found then return LOOK_TABLE; end;
+  if update[y].filled & update[y].set = st & LastKey(update[y], h) = s then return y; end;
+  return LOOK_WAIT;
 end;
 
--- A request over the attach limit waits in stage 3 as a non-attacher, so it does not hold
--- up the placement. Nor does an attacher in stage 3 behind another request in stage 4,
--- which may itself wait for the placement to finish (a block miss of another set).
-function AttachInFlight() : boolean;
+-- Check the source against every older record, and mark the unfilled ones whose keys are not known yet
+procedure CheckLookup(st : SetId; s : SbId; source : LookResult);
+var h : HistId;
 begin
-  if pipe[4].valid then return IsAttach(pipe[4]); end;
-  return pipe[3].valid & IsAttach(pipe[3]) & place.attached < ATTACH;
+  h := Hist(st, s);
+  for j : UpdateIdx do
+    if j < updateLen & (source = LOOK_TABLE | j > source) then
+      if update[j].filled then
+        assert !Holds(update[j], h) "lookup missed an older update of its history set";
+      else
+        update[j].seen[h] := true;
+      end;
+    end;
+  endfor;
 end;
 
-function PlaceFits() : boolean;
+-- Make the lookup of a super-block miss in S4 once no queued update can change its answer
+procedure Lookup(var x : Stage);
+var source : LookResult;
+begin
+  if x.valid & !x.attach & !x.looked & Classify(x.view, x.sb, x.line) = SB_MISS then
+    source := LookupSource(x.set, x.sb);
+    if source != LOOK_WAIT then
+      CheckLookup(x.set, x.sb, source);
+      x.looked := true;
+    end;
+  end;
+end;
+
+-- Placement helpers
+
+procedure ForwardLayout(st : SetId);
+begin
+  for i : StageId do
+    if i >= 2 & pipe[i].valid & pipe[i].set = st then pipe[i].view := sram[st]; end;
+  endfor;
+end;
+
+function PlaceEvicts(p : PlaceId) : boolean;
 var n : SbId;
-    needGroup : boolean;
     t : TagSet;
 begin
-  t := sram[place.set];
-  n := Other(place.sb);
-  needGroup := t.res[n].valid & Size(t, n) + LINES - place.line > SLOTS & HasDirty(t, n);
+  t := sram[place[p].set];
+  n := Other(place[p].sb);
+  return t.res[n].valid & Size(t, n) + LINES - place[p].line > SLOTS;
+end;
+
+function PlaceFits(p : PlaceId) : boolean;
+var needGroup : boolean;
+begin
+  needGroup := PlaceEvicts(p) & HasDirty(sram[place[p].set], Other(place[p].sb));
   if chainLen = OPS then return false; end;
   return !needGroup | (FreeGroups() > 0 & chainLen + 1 < OPS);
 end;
 
+-- A placement has built its layout once its update record is filled
+function Built(p : PlaceId) : boolean;
+begin
+  return place[p].recorded | (place[p].reserved & update[place[p].slot].filled);
+end;
+
+-- Decide whether a request moving into S4 attaches, under the limit over all placements
+function AttachPlace(x : Stage) : boolean;
+begin
+  for p : PlaceId do
+    if place[p].valid & x.set = place[p].set & x.sb = place[p].sb & x.line > place[p].line then
+      if FAULT = 18 then return place[p].attached < ATTACH; end;
+      return Attached() < ATTACH;
+    end;
+  endfor;
+  return false;
+end;
+
+procedure CountAttach(x : Stage);
+begin
+  for p : PlaceId do
+    if place[p].valid & x.set = place[p].set & x.sb = place[p].sb then
+      place[p].attached := place[p].attached + 1;
+    end;
+  endfor;
+end;
+
 -- Structural decisions
 
--- Resources a request at S4 needs this cycle, a block miss only those of its hand-off
+-- Resources a request at S4 needs this cycle, a block miss only those of its start
 function CanDecide(t : TagSet; x : Stage; early : boolean) : boolean;
 begin
-  if IsAttach(x) then
+  if x.attach then
     return holdLen < HOLD_ENTRIES & updateLen < UPDATES;
   end;
 
@@ -528,22 +685,22 @@ begin
   case HIT:
     return (!x.camHit | holdLen < HOLD_ENTRIES) & (!early | updateLen < UPDATES);
   case BLOCK_MISS:
-    if dec.valid | (FAULT != 12 & place.valid) then return false; end;
+    if dec.valid then return false; end;
     return FAULT = 10 | updateLen < UPDATES;
   case SB_MISS:
-    if place.valid | (FAULT != 12 & dec.valid) | FreeMshrs() = 0 then return false; end;
+    if !x.looked | Places() = PLACES | FreeMshrs() = 0 then return false; end;
+    if FAULT != 14 & dec.valid then return false; end;
     return FAULT = 5 | updateLen < UPDATES;
   endswitch;
 end;
 
--- Resources the decision in flight needs to finish
+-- Resources the decision in flight needs to hand off
 function CanFinish() : boolean;
 var t : TagSet;
     needGroup : boolean;
 begin
   t := sram[dec.set];
   if holdLen = HOLD_ENTRIES | (!dec.reserved & updateLen = UPDATES) then return false; end;
-  if CanMerge(t, dec.set, dec.sb, dec.line) then return true; end;
   needGroup := CaseOf(t, dec.sb) = BM_EVICT & HasDirty(t, Other(dec.sb));
   if FreeMshrs() = 0 | chainLen = OPS then return false; end;
   return !needGroup | (FreeGroups() > 0 & chainLen + 1 < OPS);
@@ -582,87 +739,93 @@ begin
   return m;
 end;
 
-function NewMshr(st : SetId; s : SbId) : MshrId;
-var m : MshrId;
-begin
-  m := TakeMshr(st, s);
-  PushMshr(m);
-  return m;
-end;
-
--- Allocate a super-block miss and leave its layout to the placement
+-- Start a placement for a super-block miss, which allocates its MSHR at once
 procedure Allocate(x : Stage; var m : MshrId);
+var p : PlaceId;
 begin
+  assert !dec.valid "MSHR allocated ahead of an older block miss";
+  for i : PlaceId do
+    if !place[i].valid then p := i; end;
+  endfor;
   m := TakeMshr(x.set, x.sb);
   for j : LineId do mshr[m].pend[x.sb][j] := j >= x.line; endfor;
-  place.behind := dec.valid;
-  place.valid := true;
-  place.kind := x.kind;
-  place.set := x.set;
-  place.sb := x.sb;
-  place.line := x.line;
-  place.mshr := m;
-  place.policy := policy;
+  place[p].older := Entries();
+  place[p].ahead := UpdatesAhead();
+  place[p].valid := true;
+  place[p].kind := x.kind;
+  place[p].set := x.set;
+  place[p].sb := x.sb;
+  place[p].line := x.line;
+  place[p].mshr := m;
+  place[p].policy := policy;
   for j : LineId do
-    place.state[j] := (j < x.line) ? ABSENT : PRESENT;
-    place.attachWrite[j] := false;
+    place[p].state[j] := (j < x.line) ? ABSENT : PRESENT;
+    place[p].attachWrite[j] := false;
   endfor;
-  if x.kind = P_WRITE then place.state[x.line] := DIRTY; end;
-  place.attached := 0;
-  place.recorded := false;
-  place.slot := 0;
-  place.ahead := 0;
+  if x.kind = P_WRITE then place[p].state[x.line] := DIRTY; end;
+  place[p].attached := 0;
+  place[p].recorded := false;
 
   -- Reserve the update record now so that later updates queue behind it
   if FAULT = 5 then
-    place.reserved := false;
-    place.ahead := updateLen;
+    place[p].reserved := false;
   else
-    place.reserved := true;
-    place.slot := updateLen;
-    PushUpdate(false, updateLen);
+    place[p].reserved := true;
+    place[p].slot := updateLen;
+    place[p].ahead := 0;
+    PushUpdate(false, updateLen, x.set, x.sb, false);
   end;
 end;
 
--- Move a block miss from S4 into the decision entry
-procedure HandOff(x : Stage);
-var ahead : UpdateLen;
+-- Start the decision entry for a block miss
+procedure StartDecision(x : Stage);
+var ahead : AheadCount;
 begin
   ahead := UpdatesAhead();
-  dec.behind := place.valid;
+  dec.older := Places();
   dec.valid := true;
   dec.kind := x.kind;
   dec.set := x.set;
   dec.sb := x.sb;
   dec.line := x.line;
-  dec.slot := 0;
-  dec.ahead := 0;
 
-  -- Reserve the update record at hand-off so that passing hits queue behind it
+  -- Reserve the update record at the start so that passing hits queue behind it
   if FAULT = 10 then
     dec.reserved := false;
     dec.ahead := ahead;
   else
     dec.reserved := true;
     dec.slot := updateLen;
-    PushUpdate(false, ahead);
+    dec.ahead := 0;
+    PushUpdate(false, ahead, x.set, x.sb, false);
   end;
 end;
 
--- Hold an attacher on the new MSHR and merge its line state into the entry
+-- Return whether the placement of an attacher is still in flight
+function AttachOpen(x : Stage) : boolean;
+begin
+  return x.attach & exists p : PlaceId do
+    place[p].valid & place[p].set = x.set & place[p].sb = x.sb
+  endexists;
+end;
+
+-- Hold an attacher on the new MSHR and merge its line state into the placement
 procedure Attach(x : Stage);
 begin
-  assert x.camHit & x.camMshr = place.mshr "attached request not held on the placement's MSHR";
-  PushHold(x.set, x.sb, x.line, place.mshr);
-  if x.kind = P_WRITE then
-    place.state[x.line] := DIRTY;
-    place.attachWrite[x.line] := true;
-  end;
-  place.attached := place.attached + 1;
-  PushUpdate(true, UpdatesAhead());
+  for p : PlaceId do
+    if place[p].valid & place[p].set = x.set & place[p].sb = x.sb then
+      assert x.camHit & x.camMshr = place[p].mshr "attached request not held on the placement's MSHR";
+      if x.kind = P_WRITE then
+        place[p].state[x.line] := DIRTY;
+        place[p].attachWrite[x.line] := true;
+      end;
+    end;
+  endfor;
+  PushHold(x.set, x.sb, x.line, x.camMshr);
+  PushUpdate(true, UpdatesAhead(), x.set, x.sb, false);
 end;
 
--- Apply a block miss to the tag set and return the MSHR that holds its request
+-- Apply a block miss to the tag set with a new MSHR chained behind the set's operations
 procedure DecideBlockMiss(var t : TagSet; st : SetId; s : SbId; l : LineId; k : ReqKind;
                           var m : MshrId);
 var n : SbId;
@@ -670,24 +833,20 @@ var n : SbId;
     p : SlotId;
 begin
   n := Other(s);
-  if CanMerge(t, st, s, l) then
-    m := chain[Youngest(st)].mshr;
-    MarkMshr(st, m);
-  else
-    c := CaseOf(t, s);
-    if c = BM_EVICT then Evict(t, st, n); end;
-    m := NewMshr(st, s);
-    if c = BM_RELOCATE then
-      p := Wrap(t.res[n].start + Size(t, n));
-      for j : LineId do
-        if t.res[n].state[j] != ABSENT then mshr[m].pend[n][j] := true; end;
-      endfor;
-      t.res[n].start := p;
-    end;
+  c := CaseOf(t, s);
+  if c = BM_EVICT then Evict(t, st, n); end;
+  m := TakeMshr(st, s);
+  PushMshr(m);
+  if c = BM_RELOCATE then
+    p := Wrap(t.res[n].start + Size(t, n));
     for j : LineId do
-      if j > l & t.res[s].state[j] != ABSENT then mshr[m].pend[s][j] := true; end;
+      if t.res[n].state[j] != ABSENT then mshr[m].pend[n][j] := true; end;
     endfor;
+    t.res[n].start := p;
   end;
+  for j : LineId do
+    if j > l & t.res[s].state[j] != ABSENT then mshr[m].pend[s][j] := true; end;
+  endfor;
   t.res[s].state[l] := (k = P_WRITE) ? DIRTY : PRESENT;
   mshr[m].pend[s][l] := true;
 end;
@@ -707,12 +866,16 @@ var x : Stage;
     held : boolean;
     alloc : boolean;
     blocked : boolean;
+    attach : boolean;
     m : MshrId;
     y : MshrId;
     found : boolean;
     old : TagSet;
 begin
   WriteUpdate();
+
+  -- Retry the predictor lookup of a super-block miss waiting in S4
+  Lookup(pipe[4]);
 
   -- Look up the CAM for the request in S3
   lookHit := false;
@@ -758,13 +921,13 @@ begin
     st := x.set;
     old := sram[st];
     assert SameTags(x.view, sram[st]) "S4 decided on a stale tag view";
-    assert !(place.valid & place.set = st) | IsAttach(x)
-      "request to the set passed an unplaced allocation";
+    assert x.attach | !exists p : PlaceId do place[p].valid & place[p].set = st endexists
+      "request to the set passed a placement in flight";
     assert !(dec.valid & dec.set = st) "request to the set passed a decision in flight";
 
-    -- Wait for the issue slot, and hand a block miss off only once it is empty
+    -- Wait for the issue slot, and start a block miss only once it is empty
     if issue.valid
-      & !(FAULT = 11 & !IsAttach(x) & Classify(x.view, x.sb, x.line) = BLOCK_MISS) then
+      & !(FAULT = 11 & !x.attach & Classify(x.view, x.sb, x.line) = BLOCK_MISS) then
       advance := false;
     elsif !CanDecide(x.view, x, early) then
       advance := false;
@@ -794,9 +957,18 @@ begin
         end;
       end;
 
-      if IsAttach(x) then
+      if AttachOpen(x) then
         Attach(x);
+        held := true;
+        m := x.camMshr;
       else
+        -- An attacher whose placement handed off while it waited is decided on the layout
+        -- written, which already holds its line state.
+        if x.attach then
+          assert x.kind = P_READ | x.view.res[x.sb].state[x.line] = DIRTY
+            "placement lost the line state of an attached write";
+        end;
+
         switch Classify(x.view, x.sb, x.line)
         case HIT:
           t := x.view;
@@ -808,11 +980,11 @@ begin
           else
             IssueHit(st);
           end;
-          if early & (place.valid | dec.valid) then PushUpdate(true, UpdatesAhead()); end;
+          if early | x.attach then PushUpdate(true, UpdatesAhead(), st, x.sb, false); end;
           sram[st] := t;
           wrote := true;
         case BLOCK_MISS:
-          HandOff(x);
+          StartDecision(x);
         case SB_MISS:
           Allocate(x, m);
           alloc := true;
@@ -844,12 +1016,17 @@ begin
     if retire[pipe[4].camMshr] then pipe[4].camHit := false; end;
   end;
 
-  -- Hold requests to a set with an entry in flight in S3, except an attacher
+  -- Hold a request to a set with an entry in flight in S3, unless it attaches
   blocked := false;
+  attach := false;
   if advance & pipe[3].valid then
-    if FAULT != 7 & place.valid & pipe[3].set = place.set then
-      blocked := !(IsAttach(pipe[3]) & place.attached < ATTACH);
-    end;
+    attach := AttachPlace(pipe[3]);
+    for p : PlaceId do
+      if place[p].valid & pipe[3].set = place[p].set & !attach
+        & FAULT != 7 & !(FAULT = 13 & Built(p)) then
+        blocked := true;
+      end;
+    endfor;
     if FAULT != 9 & dec.valid & pipe[3].set = dec.set then
       blocked := true;
     end;
@@ -874,6 +1051,11 @@ begin
         pipe[4].camMshr := lookMshr;
         if FAULT != 2 & retire[lookMshr] then pipe[4].camHit := false; end;
       end;
+      if !pipe[4].camHit then undefine pipe[4].camMshr; end;
+      pipe[4].attach := attach;
+      if attach then CountAttach(pipe[4]); end;
+      pipe[4].looked := false;
+      Lookup(pipe[4]);
     end;
     pipe[3] := pipe[2];
     if pipe[3].valid & wrote & pipe[3].set = st then pipe[3].view := sram[st]; end;
@@ -909,8 +1091,10 @@ begin
   undefine hold;
   holdLen := 0;
   draining := false;
-  undefine place;
-  place.valid := false;
+  for p : PlaceId do
+    undefine place[p];
+    place[p].valid := false;
+  endfor;
   undefine dec;
   dec.valid := false;
   undefine issue;
@@ -918,6 +1102,7 @@ begin
   undefine update;
   updateLen := 0;
   policy := false;
+  marked := false;
 end;
 
 startstate "reset"
@@ -929,10 +1114,10 @@ begin
   ClearPipe();
 end;
 
--- An idle state with line 1 of super-block 0 resident in both sets (set 0 only when set 1
--- takes no requests), as a read miss on that line and a drain leave it. It is reachable from reset, so it only shortens the
--- traces that need a resident in each set.
-startstate "resident in both sets"
+-- An idle state with line 1 of super-block 0 resident in every set that takes requests, as
+-- a read miss on that line and a drain leave it. It is reachable from reset, so it only
+-- shortens the traces that need a resident in each set.
+startstate "resident in every set"
 begin
   undefine sram;
   for c : SetId do
@@ -951,16 +1136,22 @@ end;
 
 function Idle() : boolean;
 begin
-  return chainLen = 0 & holdLen = 0 & !place.valid & !dec.valid & !issue.valid
+  return chainLen = 0 & holdLen = 0 & Entries() = 0 & !issue.valid
     & updateLen = 0 & forall i : StageId do !pipe[i].valid endforall;
 end;
 
--- The early flag says whether a hit decided in this cycle crosses an update threshold.
--- It is taken only while a placement or decision is in flight, the only time its record
--- can be written out of order.
+-- The early flag says whether a hit decided in this cycle crosses an update threshold. It
+-- is taken only while an entry is in flight, the only time a record can wait in the
+-- queue, or while a super-block miss can look up the predictor in the same cycle.
+function EarlyAllowed() : boolean;
+begin
+  return EARLY_UPDATES = 1
+    & (Entries() > 0 | (pipe[3].valid & Classify(pipe[3].view, pipe[3].sb, pipe[3].line) = SB_MISS));
+end;
+
 ruleset e : boolean do
   rule "clock"
-    !Idle() & (e -> EARLY_UPDATES = 1 & (place.valid | dec.valid))
+    !Idle() & (e -> EarlyAllowed())
   ==>
   var a : Stage;
   begin
@@ -969,24 +1160,22 @@ ruleset e : boolean do
   end;
 end;
 
--- The decision in flight and the issued hit count as requests in the pipeline.
-function InPipe() : 0..6;
-var n : 0..6;
+-- Entries in flight and the issued hit count as requests in the pipeline.
+function InPipe() : 0..8;
+var n : 0..8;
 begin
-  n := 0;
+  n := Entries();
   for i : StageId do
     if pipe[i].valid then n := n + 1; end;
   endfor;
-  if dec.valid then n := n + 1; end;
   if issue.valid then n := n + 1; end;
   return n;
 end;
 
 ruleset e : boolean; k : ReqKind; c : SetId; s : SbId; l : LineId do
   rule "clock with request"
-    InPipe() < REQUESTS & !draining & (c = 0 | (s < SIDE_SBS & k = P_READ))
-    & (k = P_WRITE -> s < WRITE_SBS)
-    & (e -> EARLY_UPDATES = 1 & (place.valid | dec.valid))
+    InPipe() < REQUESTS & !draining & (c = 0 & s < MAIN_SBS | c > 0 & s < SIDE_SBS & k = P_READ)
+    & (k = P_WRITE -> s < WRITE_SBS) & (e -> EarlyAllowed())
   ==>
   var a : Stage;
   begin
@@ -996,6 +1185,9 @@ ruleset e : boolean; k : ReqKind; c : SetId; s : SbId; l : LineId do
     a.set := c;
     a.sb := s;
     a.line := l;
+    a.camHit := false;
+    a.attach := false;
+    a.looked := false;
     Clock(true, a, e);
   end;
 end;
@@ -1015,106 +1207,130 @@ begin
   draining := false;
 end;
 
--- Placement, decision and policy marker
+-- Placements, decision and policy marker
 
--- The slice fills the reserved record as soon as the layout is built, ahead of the
--- placement, because an attacher may wait for room in the update queue while the placement
--- waits for the attacher.
-rule "placement fills its update record"
-  place.valid & place.reserved & !update[place.slot].filled
-==>
-begin
-  update[place.slot].filled := true;
-end;
-
-rule "placement writes the layout"
-  place.valid & !AttachInFlight() & holdLen < HOLD_ENTRIES & PlaceFits()
-    & (place.reserved | place.recorded | updateLen < UPDATES)
-==>
-var t : TagSet;
-    n : SbId;
-    p : SlotId;
-    used : boolean;
-begin
-  -- Place the new resident after the neighbor or over it
-  t := sram[place.set];
-  n := Other(place.sb);
-  p := 0;
-  if t.res[n].valid then
-    if Size(t, n) + LINES - place.line <= SLOTS then
-      p := Wrap(t.res[n].start + Size(t, n));
-    else
-      p := t.res[n].start;
-      Evict(t, place.set, n);
-    end;
+ruleset p : PlaceId do
+  -- The slice fills the reserved record as soon as the layout is built, ahead of the
+  -- hand-off, because an attacher may wait for room in the update queue.
+  rule "placement fills its update record"
+    place[p].valid & place[p].reserved & !update[place[p].slot].filled
+  ==>
+  begin
+    FillRecord(place[p].slot, PlaceEvicts(p));
   end;
 
-  used := (FAULT = 6) ? policy : place.policy;
-  assert used = place.policy "placement used a policy other than the one captured at allocation";
+  rule "placement hands off"
+    place[p].valid & (FAULT = 12 | place[p].older = 0) & holdLen < HOLD_ENTRIES & PlaceFits(p)
+      & (place[p].reserved | place[p].recorded | updateLen < UPDATES)
+  ==>
+  var t : TagSet;
+      n : SbId;
+      start : SlotId;
+      victim : boolean;
+      used : boolean;
+      state : array [LineId] of LineState;
+  begin
+    assert place[p].older = 0 "entry handed off ahead of an older one";
 
-  -- Write the entry with the attached line states merged
-  t.res[place.sb].valid := true;
-  t.res[place.sb].start := p;
-  for j : LineId do
-    if FAULT = 8 then
-      t.res[place.sb].state[j] := (j < place.line) ? ABSENT : PRESENT;
-      if j = place.line & place.kind = P_WRITE then t.res[place.sb].state[j] := DIRTY; end;
-    else
-      t.res[place.sb].state[j] := place.state[j];
+    -- Place the new resident after the neighbor or over it
+    t := sram[place[p].set];
+    n := Other(place[p].sb);
+    start := 0;
+    victim := PlaceEvicts(p);
+    if t.res[n].valid then
+      if victim then
+        start := t.res[n].start;
+        Evict(t, place[p].set, n);
+      else
+        start := Wrap(t.res[n].start + Size(t, n));
+      end;
     end;
-    if place.attachWrite[j] then
-      assert t.res[place.sb].state[j] = DIRTY "placement lost the line state of an attached write";
-    end;
-  endfor;
-  sram[place.set] := t;
 
-  -- Hand the chain entry, the demanded request and the update record
-  assert !place.behind "placement handed off ahead of an older decision";
-  PushMshr(place.mshr);
-  PushHold(place.set, place.sb, place.line, place.mshr);
-  if place.recorded then
-    ForwardLayout(place.set);
-  else
-    WriteLayout(place.set, place.reserved, place.slot, place.ahead);
+    used := (FAULT = 6) ? policy : place[p].policy;
+    assert used = place[p].policy "placement used a policy other than the one captured at allocation";
+
+    -- Merge an attacher that waits in S4, which leaves its own copy update for later
+    state := place[p].state;
+    if FAULT != 17 & pipe[4].valid & pipe[4].attach & pipe[4].set = place[p].set
+      & pipe[4].kind = P_WRITE then
+      state[pipe[4].line] := DIRTY;
+    end;
+
+    -- Write the entry with the attached line states merged
+    t.res[place[p].sb].valid := true;
+    t.res[place[p].sb].start := start;
+    for j : LineId do
+      if FAULT = 8 then
+        t.res[place[p].sb].state[j] := (j < place[p].line) ? ABSENT : PRESENT;
+        if j = place[p].line & place[p].kind = P_WRITE then
+          t.res[place[p].sb].state[j] := DIRTY;
+        end;
+      else
+        t.res[place[p].sb].state[j] := state[j];
+      end;
+      if place[p].attachWrite[j] then
+        assert t.res[place[p].sb].state[j] = DIRTY "placement lost the line state of an attached write";
+      end;
+    endfor;
+    sram[place[p].set] := t;
+
+    -- Hand the chain entry, the demanded request and the update record
+    PushMshr(place[p].mshr);
+    PushHold(place[p].set, place[p].sb, place[p].line, place[p].mshr);
+    if place[p].reserved then
+      if !update[place[p].slot].filled then FillRecord(place[p].slot, victim); end;
+    elsif !place[p].recorded then
+      PushUpdate(true, place[p].ahead, place[p].set, place[p].sb, victim);
+    end;
+    ForwardLayout(place[p].set);
+    undefine place[p];
+    place[p].valid := false;
+    HandedOff();
+
+    -- Start the marker value afresh, because only a change since the capture matters
+    if Places() = 0 then
+      policy := false;
+      marked := false;
+    end;
   end;
-  if dec.valid then dec.behind := false; end;
-
-  -- Start the marker value afresh, because only a change since the capture matters
-  policy := false;
-
-  undefine place;
-  place.valid := false;
 end;
 
-rule "decision writes the layout"
-  dec.valid & CanFinish()
+rule "decision hands off"
+  dec.valid & (FAULT = 12 | dec.older = 0) & CanFinish()
 ==>
 var t : TagSet;
     m : MshrId;
+    victim : boolean;
 begin
+  assert dec.older = 0 "entry handed off ahead of an older one";
   t := sram[dec.set];
   assert Classify(t, dec.sb, dec.line) = BLOCK_MISS "decision in flight found its line placed";
+  victim := CaseOf(t, dec.sb) = BM_EVICT;
   DecideBlockMiss(t, dec.set, dec.sb, dec.line, dec.kind, m);
   sram[dec.set] := t;
 
   -- Hand the held request and the update record
-  assert !dec.behind "decision handed off ahead of an older placement";
   PushHold(dec.set, dec.sb, dec.line, m);
-  WriteLayout(dec.set, dec.reserved, dec.slot, dec.ahead);
-  if place.valid then place.behind := false; end;
-
+  if dec.reserved then
+    FillRecord(dec.slot, victim);
+  else
+    PushUpdate(true, dec.ahead, dec.set, dec.sb, victim);
+  end;
+  ForwardLayout(dec.set);
   undefine dec;
   dec.valid := false;
+  HandedOff();
 end;
 
 -- A marker that changes the victim policy can pass a placement. Only a change since the
 -- capture matters, and a second change is not taken, because toggling back and forth would
 -- hide a stuck placement from the deadlock check.
 rule "policy marker"
-  POLICY_MARKERS = 1 & place.valid & policy = place.policy
+  POLICY_MARKERS = 1 & Places() > 0 & !marked
 ==>
 begin
   policy := !policy;
+  marked := true;
 end;
 
 -- Near scheduler taking the issued hit, after any number of cycles of back-pressure
@@ -1168,3 +1384,10 @@ invariant "no two residents claim a slot"
 
 invariant "every held request has a live MSHR"
   forall j : HoldIdx do j >= holdLen | mshr[hold[j].mshr].state != M_FREE endforall;
+
+invariant "no two entries hold one set"
+  forall p : PlaceId do
+    !place[p].valid
+    | (!(dec.valid & dec.set = place[p].set)
+       & forall q : PlaceId do q = p | !place[q].valid | place[q].set != place[p].set endforall)
+  endforall;

@@ -10,25 +10,46 @@ command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install 
 fault=${FAULT:-0}
 limit=${MODEL_TIMEOUT:-300}
 
-# Default cuts of the pipeline model, which keep its run within the time limit. The source
-# keeps the full model, so any of them can be set back from the environment.
-settings="FAULT=$fault SIDE_SBS=${SIDE_SBS:-0} WRITE_SBS=${WRITE_SBS:-1}"
-settings="$settings EARLY_UPDATES=${EARLY_UPDATES:-1} POLICY_MARKERS=${POLICY_MARKERS:-0}"
+# Runs and their cuts. The sources keep the full models, and a cut constant given in the
+# environment overrides its value in every pipeline run.
+runs=(
+  "messages dv/murphi/plc_messages.m"
+  "pipeline_set dv/murphi/plc_pipeline.m SETS=1 WRITE_SBS=1 REQUESTS=2 POLICY_MARKERS=0"
+  "pipeline_sets dv/murphi/plc_pipeline.m SETS=2 WRITE_SBS=0 REQUESTS=2 POLICY_MARKERS=0"
+  "pipeline_overlap dv/murphi/plc_pipeline.m SETS=2 MAIN_SBS=1 WRITE_SBS=0 POLICY_MARKERS=0"
+)
+overrides="SETS MAIN_SBS SIDE_SBS WRITE_SBS REQUESTS EARLY_UPDATES POLICY_MARKERS"
+selected=${RUNS:-messages pipeline_set pipeline_sets pipeline_overlap}
 
-for model in ${MODELS:-dv/murphi/*.m}; do
-  name=$(basename "$model" .m)
+# Fail on a run name that does not exist
+for name in $selected; do
+  printf '%s\n' "${runs[@]}" | grep -q "^$name " || { echo "model: no run named $name"; exit 1; }
+done
 
-  # Set the constants the model has in a copy, and fail on a missing FAULT constant
-  cp "$model" "$out/$name.m"
-  applied=""
-  for setting in $settings; do
-    if grep -q "^  ${setting%%=*} : [0-9]*;" "$out/$name.m"; then
-      sed -i "s/^  ${setting%%=*} : [0-9]*;/  ${setting%%=*} : ${setting#*=};/" "$out/$name.m"
-      applied="$applied $setting"
+for run in "${runs[@]}"; do
+  read -r name model settings <<< "$run"
+  case " $selected " in
+    *" $name "*) ;;
+    *) continue ;;
+  esac
+
+  # Take each cut constant from the environment when it is set there
+  for constant in $overrides; do
+    if [ "$model" = dv/murphi/plc_pipeline.m ] && [ -n "${!constant:-}" ]; then
+      settings=$(echo " $settings " | sed "s/ $constant=[0-9]* / /")
+      settings="$settings $constant=${!constant}"
     fi
   done
-  grep -q "^  FAULT : $fault;" "$out/$name.m" || { echo "model: no FAULT constant in $model"; exit 1; }
-  echo "model: $name ($applied )"
+  settings="FAULT=$fault $settings"
+
+  # Set the constants in a copy, and fail on a constant the model does not have
+  cp "$model" "$out/$name.m"
+  for setting in $settings; do
+    pattern="^  ${setting%%=*} : [0-9]*;"
+    grep -q "$pattern" "$out/$name.m" || { echo "model: no constant ${setting%%=*} in $model"; exit 1; }
+    sed -i "s/$pattern/  ${setting%%=*} : ${setting#*=};/" "$out/$name.m"
+  done
+  echo "model: $name ($(echo $settings))"
 
   echo "model: building $name"
   rumur --threads 2 --output "$out/$name.c" "$out/$name.m"
