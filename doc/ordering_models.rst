@@ -7,37 +7,42 @@ write-back engine, the hold queue and the tag pipeline are written in RTL. The m
 model (``dv/murphi/plc_messages.m``) contains the messages between MSHRs, victim records,
 the hold queue and both memories. The pipeline model (``dv/murphi/plc_pipeline.m``)
 contains the tag pipeline cycle by cycle with the hazard CAM, the hold queue, the set
-chain, the placement entry, the decision entry and the predictor update queue. Both are
+chain, two placement entries, the decision entry and the predictor update queue. Both are
 written for rumur (Debian package ``rumur``).
 
 Running the models
 ==================
 
-You run both models with ``make model``. For each model X the target copies
-``dv/murphi/X.m`` to ``build/model/X.m`` with its constants set, and runs::
+You run both models with ``make model``. It makes four runs, the message model as it is
+and the pipeline model in the three cuts given under Pipeline model. For each run X the
+target copies the model to ``build/model/X.m`` with its constants set, and runs::
 
    rumur --threads 2 --output build/model/X.c build/model/X.m
    cc -O2 -mcx16 -o build/model/X build/model/X.c -lpthread
    build/model/X
 
-You can pick the fault with ``FAULT=n`` and the models with ``MODELS`` (for example
-``FAULT=5 MODELS=dv/murphi/plc_pipeline.m make model``). A verifier that runs longer than
-``MODEL_TIMEOUT`` seconds (300 by default) is stopped, and the target fails, because a
-model that does not finish is not a pass.
+You can pick the fault with ``FAULT=n`` and the runs with ``RUNS`` (for example
+``FAULT=12 RUNS=pipeline_sets make model``). The runs are ``messages``,
+``pipeline_set``, ``pipeline_sets`` and ``pipeline_overlap``, and a name that is not one
+of them fails the target. A verifier that runs longer than ``MODEL_TIMEOUT`` seconds (300
+by default) is stopped, and the target fails, because a model that does not finish is not
+a pass.
 
-The sources hold the full models. To keep each run within five minutes, the target cuts
-the pipeline model down with the constants below, and you can set each one back from the
-environment (for example ``SIDE_SBS=1 WRITE_SBS=2``). The full runs do not finish within
-the limit (see Results).
+The source holds the full pipeline model, and each run sets the constants below. A
+constant given in the environment replaces its value in every pipeline run (for example
+``SETS=2 WRITE_SBS=2``).
 
-==================  =======  ======================================================
-Constant            Default  Meaning
-==================  =======  ======================================================
-``SIDE_SBS``        0        Super-blocks of set 1 that take reads (1 in the source)
-``WRITE_SBS``       1        Super-blocks of set 0 that take writes (2 in the source)
-``EARLY_UPDATES``   1        Hits may queue an early predictor update
-``POLICY_MARKERS``  0        A policy marker may pass a placement (1 in the source)
-==================  =======  ======================================================
+==================  ======  ===========================================================
+Constant            Source  Meaning
+==================  ======  ===========================================================
+``SETS``            2       Sets that take requests
+``MAIN_SBS``        2       Super-blocks of set 0 that take requests
+``SIDE_SBS``        1       Super-blocks of the other sets that take reads
+``WRITE_SBS``       2       Super-blocks of set 0 that also take writes
+``REQUESTS``        3       Requests in flight
+``EARLY_UPDATES``   1       Hits may queue an early predictor update
+``POLICY_MARKERS``  1       A policy marker may pass a placement
+==================  ======  ===========================================================
 
 A model passes when the verifier prints ``No error found``. Any failed assertion or
 invariant, a read of an undefined value or a deadlock ends the run with a trace, and the
@@ -45,7 +50,7 @@ target fails. A run with a ``FAULT`` set is expected to fail in this way.
 
 Each model has a constant ``FAULT``, 0 by default. Setting it to another value takes one
 rule out, so that you can replay the case that the rule prevents. The cases are listed in
-the tables below. Message model cases 1 to 6 and pipeline cases 1 to 12 also have a test
+the tables below. Message model cases 1 to 6 and pipeline cases 1 to 18 also have a test
 case description in ``dv/tests/cases``. Message model cases 7 and 8, for far read errors,
 do not have one yet.
 
@@ -140,70 +145,126 @@ errors were added, and with errors that run takes longer than the five-minute li
 Pipeline model
 ==============
 
-The pipeline model holds two sets, each with the geometry of the message model, in a
+The pipeline model holds up to two sets, each with the geometry of the message model, in a
 one-port tag array read at stage 1 and written at stage 4. Stage 3 looks up the hazard
 CAM, and stage 4 decides, writes the tags and hands held requests and MSHR allocations. A
 hit for the near side then waits in a one-entry issue slot, which stands for the slice's
 stage 4, until the near scheduler takes it. That can happen at once or any number of
 cycles later, so near back-pressure is covered. A request is decided at stage 4 only
-while the issue slot is empty. The model has two MSHRs, one victim record, a hold queue
-of two, a set chain of three items shared by both sets, one placement entry, one decision
-entry and an update queue of two records. The S4 write is bypassed into the stage 1 read
-and into stages 2 and 3. The hold queue releases one request per cycle, and an MSHR
-retires at the end of a cycle in which it is ready and holds no request. Data and the
-near and far memories are left out.
+while the issue slot is empty. The model's stages 3 and 4 therefore stand for the slice's
+stages 2 and 3. The model has two MSHRs, one victim group, a hold queue of two, a set
+chain of three items shared by the sets, two placement entries, one decision entry and an
+update queue of two records. The S4 write is bypassed into the stage 1 read and into
+stages 2 and 3. The hold queue releases one request per cycle, and an MSHR retires at the
+end of a cycle in which it is ready and holds no request. Data and the near and far
+memories are left out.
 
-Requests to set 0 are reads and writes of either super-block, and requests to set 1 are
-reads of super-block 0 only (``SIDE_SBS``). Set 1 therefore never relocates, evicts or
-holds a dirty line, and its four layouts keep the state count within reach while a request
-to it can still hit, miss a block or miss its super-block. At most two requests are in
-flight at once, counting those in the pipeline, the decision in flight and a hit in the
-issue slot. That is enough for every two-request race between stages.
+Structural decisions
+--------------------
 
-A super-block miss is decided in two steps. The allocation takes an MSHR, opens the
-placement entry, reserves an unfilled record at the tail of the update queue and captures
-the victim policy, all in the cycle the miss is decided. The footprint is the demanded
-line and every line above it, and all of them are pending in the CAM entry of the new
-MSHR. A miss on line 0 therefore fetches both lines, and a miss on line 1 leaves line 0 to
-a later block miss. The placement is a separate rule that can fire in any later cycle.
-It builds the layout (evicting the neighbor when both do not fit), fills the reserved
-record, writes the tags, enters the MSHR and any victim group into the set chain, holds
-the demanded request and forwards the new tags into stages 2 to 4 of its set. The MSHR
-cannot raise ``op_ready`` before it is in the chain.
+A super-block miss starts a placement in a free placement entry. In the cycle the miss is
+decided it takes an MSHR, reserves an unfilled record at the tail of the update queue and
+captures the victim policy. The footprint is the demanded line and every line above it,
+and all of them are pending in the CAM entry of the new MSHR. A miss on line 0 therefore
+fetches both lines, and a miss on line 1 leaves line 0 to a later block miss. The
+placement fills its record in any later cycle, which stands for the layout being built,
+and hands off in any later cycle after that. The hand-off writes the layout (evicting the
+neighbor when both do not fit), enters the MSHR and any victim group into the set chain,
+holds the demanded request and forwards the new tags into stages 2 to 4 of its set. The
+MSHR cannot raise ``op_ready`` before it is in the chain.
 
-While the placement is in flight, a request to a footprint line of the new super-block
-other than the demanded line attaches. It passes stage 3, finds the new MSHR in the CAM
-and is held on it at stage 4. A write merges its line state into the placement entry, and
-the request queues a filled update record behind the reserved one. The placement fills its
-reserved record in any cycle before it writes the layout, as the slice does once the
-layout is built. At most ``HOLD_ENTRIES`` / 2 requests attach to one placement, and the
-placement waits while an attacher is in stage 4, or in stage 3 with stage 4 empty. A
-request to a footprint line over that limit is not an attacher. Every other request to the
-set waits in stage 3, and stage 4 is left empty behind it. Requests to the other set pass.
-A policy marker rule can change the policy once while a placement is in flight. Only a
-change since the capture matters, so the policy starts again from one value after each
-placement, and a second change is not taken, because a marker that toggles the policy back
-and forth would keep a stuck placement from being reported as a deadlock.
+A block miss starts the decision entry once the entry is free and the issue slot is empty,
+and it reserves an unfilled record in that cycle. It takes no MSHR at the start. It hands
+off once it has the MSHR, chain items, victim group and hold queue entry it needs. The
+hand-off applies the block-miss case, allocates a new MSHR chained behind the older
+operations of the set, fills the record, holds the demanded request and forwards the
+layout. A block miss never merges into an older MSHR.
 
-A block miss is decided off the main path as well. It leaves stage 4 for the decision
-entry once the issue slot is empty and neither a placement nor another decision is in
-flight, and in that cycle it reserves an unfilled record at the tail of the update queue.
-Every younger request to its set then waits in stage 3 until the decision has written
-its layout, while requests to the other set pass it, hits included. The decision is a
-separate rule that can fire in any later cycle once it has the MSHR, chain items, victim
-group and hold queue entry it needs. It applies the block-miss case, fills the reserved
-record, holds the demanded request and forwards the layout into stages 2 to 4 of its set.
-The next block miss can leave stage 4 at the following clock edge. A super-block miss
-allocation waits while a decision is in flight, so the decision entry and the placement
-entry are never busy together.
+An entry holds its set from its start to its hand-off. Every younger request to the set
+waits in stage 3, and stage 4 is left empty behind it, unless the request attaches to a
+placement. Requests to other sets pass, hits included. A super-block miss waits in stage
+4 while the decision entry holds a block miss, because the block miss allocates its MSHR
+at the hand-off. Each entry counts the entries that started before it and are still in
+flight, and only an entry whose count is zero hands off. This stands for the order queue
+of the slice, so placements and decisions hand off in the order they started.
+
+While a placement is in flight, a request to a footprint line of its super-block other
+than the demanded line attaches, as long as fewer than ``HOLD_ENTRIES`` / 2 requests are
+attached to all placements in flight together. The count is taken when the request moves
+into stage 4. The attacher finds the new MSHR in the CAM and is held on it at stage 4. A
+write merges its line state into the placement entry, and every attacher queues a filled
+update record. The placement never waits for an attacher. When it hands off while an
+attacher waits in stage 4, the hand-off merges the line state of that attacher into the
+layout. The attacher is then decided on the written layout like any other request, so it
+is held on the youngest MSHR that moves its line, or issued as a hit once that MSHR has
+retired, and it still queues its update record.
+
+A policy marker rule can change the policy once while placements are in flight. Only a
+change since the capture matters, so the policy starts again from one value once no
+placement is left, and a second change is not taken. A marker that toggled the policy
+back and forth would keep a stuck placement from being reported as a deadlock.
+
+Predictor updates and lookups
+-----------------------------
 
 The update queue writes its oldest record to the predictor table each cycle and stops at
-an unfilled record. Block misses and attachers queue a record as above. A hit queues a
-filled record when it crosses an update threshold. The model chooses the crossing freely
-at each clock edge while a placement or decision is in flight, which is the only time
-the record can be written out of order. Each record also carries a checker count of the
-older decisions whose update is still unwritten, which an unreserved placement or
-decision (FAULT 5 or 10) counts too.
+an unfilled record. Placements, decisions and attachers queue a record as above. A hit
+queues a filled record when it crosses an update threshold. The model chooses the
+crossing freely at each clock edge while an entry is in flight, which is when a record
+can wait in the queue, or while stage 3 holds a super-block miss, which can look up the
+predictor in the same cycle. Each record carries a checker count of the older decisions
+whose update is still unwritten, which an unreserved entry (FAULT 5 or 10) counts too.
+
+Every super-block has one predictor key. The key of super-block s of set c falls in
+history set (c + s) mod 2, so keys of different sets share a history set. The record of a
+placement or block miss holds the key of its evicted neighbor, if there is one, and then
+its own key. The record of a hit or an attacher holds its own key.
+
+A super-block miss looks up the predictor when it moves into stage 4, after the record that
+stage 4 queues in the same cycle, and again in every later cycle until the lookup is
+made. The youngest queued record that holds a key of the miss's history set decides it.
+An unfilled record can hold its own key and the key of every resident of its set. When
+there is no such record, the lookup reads the table. When that record is filled and its
+last key of the history set is the key of the miss, the lookup takes its answer from the
+record. Otherwise the lookup waits. The miss is allocated only once its lookup is made.
+The checker fails the lookup when an older record that it passed over, filled or
+unfilled, is found to hold a key of its history set.
+
+Runs
+----
+
+The full model does not finish within five minutes, so ``make model`` runs it in three
+cuts. Each run keeps ``HOLD_ENTRIES`` 2, two MSHRs, two placement entries and one victim
+group. Requests in flight count the requests in stages 1 to 4, the entries in flight and
+a hit in the issue slot, but not held requests.
+
+.. list-table:: Pipeline runs
+   :header-rows: 1
+
+   * - Run
+     - Requests
+     - In flight
+     - What it leaves out
+   * - ``pipeline_set``
+     - One set. Reads of both super-blocks, writes of super-block 0
+     - 2
+     - Entries of different sets in flight together and every request that passes an
+       entry. Dirty lines of super-block 1. An attacher beside a waiting request.
+   * - ``pipeline_sets``
+     - Reads of both super-blocks of set 0 and of super-block 0 of set 1
+     - 2
+     - Writes, dirty lines and victim groups. A third request beside two entries, so
+       two placements are never in flight with an attacher or a waiting request.
+   * - ``pipeline_overlap``
+     - Reads of super-block 0 of sets 0 and 1
+     - 3
+     - Writes and super-block 1 of each set, so also the relocation and eviction cases,
+       victims and a lookup that waits for a victim key.
+
+No run has a block miss in flight beside two placements, because that needs three sets.
+Policy markers are left out of every default run. You can set each constant back from
+the environment (see Running the models), but the larger runs do not finish within the
+limit (see Results).
 
 Properties
 ==========
@@ -238,15 +299,19 @@ Properties
    * - Placement
      - Pipeline
      - The placement uses the policy captured at allocation. Every line that an attached
-       write merged is dirty in the layout written. An attacher is held on the placement's
-       MSHR. No request to the set other than an attacher reaches stage 4 while an
-       allocation is unplaced.
-   * - Decision
+       write merged is dirty in the layout written, also when the attacher is still in
+       stage 4 at the hand-off. An attacher is held on the placement's MSHR.
+   * - Entries
      - Pipeline
-     - No request to the set reaches stage 4 while a block-miss decision of the set is in
-       flight. Placements and decisions hand off in decision order. An MSHR raises
-       ``op_ready``, and a victim group hands its read-outs, only after every request of
-       its set decided before it has left the issue slot.
+     - No request to a set other than an attacher reaches stage 4 while an entry of the
+       set is in flight, and no two entries hold one set. Entries hand off in the order
+       they started. No super-block miss takes an MSHR while an older block miss has not
+       taken its own. An MSHR raises ``op_ready``, and a victim group hands its read-outs,
+       only after every request of its set decided before it has left the issue slot.
+   * - Lookup
+     - Pipeline
+     - A predictor lookup never passes over an older unwritten update of its history set,
+       unless it takes its answer from the youngest such update, which has its key.
    * - Deadlock
      - Both
      - rumur deadlock check. The pipeline model adds a rule that stops new requests, so
@@ -263,163 +328,218 @@ Properties
 Results
 =======
 
-The runs below were made with ``make model`` and ``FAULT=n make model`` on the shared
-eight-core machine while other jobs held its load average at about 25 to 30, so the times
-are long. Every run used ``rumur --threads 2``, and the times are the verifier's own. The
-message rows use the model as it is. The pipeline FAULT 0 row is the default run, with
-the cuts given in Running the models. Each pipeline fault row was run on the full model
-(``SIDE_SBS=1 WRITE_SBS=2 POLICY_MARKERS=1``), because faults 6, 10 and 12 need a policy
-marker or requests to set 1.
+The runs below were made with ``make model`` and ``FAULT=n RUNS=X make model`` on the
+shared eight-core machine while other jobs held its load average at about 12 to 17. Every
+run used ``rumur --threads 2``, and the times are the verifier's own. The ``messages``
+FAULT 0 row is from the last ``make model``. The other ``messages`` rows come from
+earlier runs of the same message model, which has not changed since, on a machine with a
+load average of about 25 to 30. A pipeline fault row names the run it used, with any
+constant set from the environment. FAULT 12 no longer takes out the rule of its earlier
+rows (decision and placement never busy together), because that rule is gone.
 
-The full models do not finish within five minutes. Before the changes described in
-Findings, the one-set pipeline run reached 6,498,553 states in 306 s on a less loaded
-machine, and the two-set run was stopped after 80,870,000 states. With the default cuts
-but policy markers allowed, the pipeline run took 2,840,153 states and 283 s, which is too
-close to the limit. The message model with four decisions, far read errors and both
-super-blocks observed was stopped by hand at 820,000 states after 201 s, and four
-decisions without errors had taken 3,070,206 states.
+The larger cuts of the current pipeline model did not finish within the limit. Two sets
+with writes to super-block 0 of set 0 and three requests in flight were stopped at 300 s,
+after 3,240,000 states in 225 s with about 1,000,000 still queued. One set with three
+requests in flight was stopped at 300 s with writes to super-block 0 (3,650,000 states
+in 270 s) and by hand with writes to both super-blocks (4,050,000 states in 234 s). Two
+sets of one super-block with writes and three requests were stopped at 300 s (2,850,000
+states in 247 s), and without early updates by hand (1,630,000 states in 162 s, 363,290
+queued). Three sets of one super-block, reads only and three requests, which would have
+put a block miss beside two placements, were stopped by hand, with early updates after
+1,640,000 states and without them after 820,000 states in 48 s, with 294,467 states
+still queued. The message model with four
+decisions, far read errors and both super-blocks observed was stopped by hand at 820,000
+states after 201 s, and four decisions without errors had taken 3,070,206 states.
 
 .. list-table:: Runs
    :header-rows: 1
 
-   * - Model
+   * - Run
      - FAULT
      - Rule taken out
      - Result
      - States
      - Time
-   * - Message
+   * - ``messages``
      - 0
      - None
      - No error
      - 342,984
-     - 58 s
-   * - Message
+     - 24 s
+   * - ``messages``
      - 1
      - Hold on the youngest operation (review R1)
      - Read found another line in its slot
      - 141,311
      - 17 s
-   * - Message
+   * - ``messages``
      - 2
      - Merge only without a younger decision (review R2)
      - Read-out found another line in its slot
      - 338,854
      - 46 s
-   * - Message
+   * - ``messages``
      - 3
      - Far read ignores younger records (review R3)
      - Deadlock
      - 59,104
      - 4 s
-   * - Message
+   * - ``messages``
      - 4
      - Far writes of a line in order (review R4)
      - Far writes of a line completed out of order
      - 319,848
      - 37 s
-   * - Message
+   * - ``messages``
      - 5
      - CAM entry lives until held requests drain
      - Read found another line in its slot
      - 13,389
      - 1 s
-   * - Message
+   * - ``messages``
      - 6
      - Far read buffer reserved in MSHR order
      - Deadlock
      - 65,224
      - 4 s
-   * - Message
+   * - ``messages``
      - 7
      - Failed line dropped from every eviction's write-back
      - Read-out missed the latest write
      - 74,469
      - 11 s
-   * - Message
+   * - ``messages``
      - 8
      - Line fetched again after a failure written back
      - Invariant "drained row and far memory hold the latest writes"
      - 253,394
      - 35 s
-   * - Pipeline, default cuts
+   * - ``pipeline_set``
      - 0
      - None
      - No error
-     - 1,846,387
-     - 166 s
-   * - Pipeline
+     - 809,257
+     - 42 s
+   * - ``pipeline_sets``
+     - 0
+     - None
+     - No error
+     - 1,968,829
+     - 148 s
+   * - ``pipeline_overlap``
+     - 0
+     - None
+     - No error
+     - 482,101
+     - 43 s
+   * - ``pipeline_set``
      - 1
      - Stage 3 lookup sees the stage 4 allocation
      - Attached request not held on the placement's MSHR
-     - 3,992
-     - 0 s
-   * - Pipeline
+     - 1,272
+     - 1 s
+   * - ``pipeline_set``
      - 2
      - Lookup hit dropped when its MSHR retires
      - Request held on an operation that no longer moves its line
-     - 106,167
-     - 6 s
-   * - Pipeline
+     - 9,446
+     - 1 s
+   * - ``pipeline_set``
      - 3
      - Hold on the youngest operation (review R1)
      - Request held on an older operation than the one moving its line
-     - 2,204,338
-     - 151 s
-   * - Pipeline
+     - 88,828
+     - 3 s
+   * - ``pipeline_set``
      - 4
      - Bypass into the stage 1 read
      - S4 decided on a stale tag view
-     - 73,833
-     - 2 s
-   * - Pipeline
+     - 7,954
+     - 0 s
+   * - ``pipeline_set``
      - 5
      - Update record reserved at allocation
      - Predictor table written out of decision order
-     - 9,904
+     - 2,000
      - 0 s
-   * - Pipeline
+   * - ``pipeline_set``, ``POLICY_MARKERS=1``
      - 6
      - Policy captured at allocation
      - Placement used a policy other than the one captured at allocation
-     - 8,488
+     - 1,702
      - 0 s
-   * - Pipeline
+   * - ``pipeline_set``
      - 7
-     - Stage 3 wait behind an unplaced allocation
-     - Request to the set passed an unplaced allocation
-     - 3,552
-     - 1 s
-   * - Pipeline
+     - Stage 3 wait behind a placement in flight
+     - Request to the set passed a placement in flight
+     - 1,410
+     - 0 s
+   * - ``pipeline_set``
      - 8
      - Attached line state merged into the placement
      - Placement lost the line state of an attached write
-     - 10,915
+     - 2,338
      - 1 s
-   * - Pipeline
+   * - ``pipeline_set``
      - 9
      - Stage 3 wait behind a decision in flight
      - Request to the set passed a decision in flight
-     - 3,431
+     - 1,865
      - 0 s
-   * - Pipeline
+   * - ``pipeline_sets``
      - 10
-     - Update record reserved at decision hand-off
+     - Update record reserved at the decision start
      - Predictor table written out of decision order
-     - 15,841
-     - 1 s
-   * - Pipeline
-     - 11
-     - Hand-off only with the issue slot empty
-     - Operation handed ahead of an older hit of its set in the issue slot
-     - 38,975
-     - 1 s
-   * - Pipeline
-     - 12
-     - Decision and placement never busy together
-     - Decision handed off ahead of an older placement
-     - 15,632
+     - 1,647
      - 0 s
+   * - ``pipeline_set``
+     - 11
+     - Decision start only with the issue slot empty
+     - Operation handed ahead of an older hit of its set in the issue slot
+     - 6,592
+     - 0 s
+   * - ``pipeline_sets``
+     - 12
+     - Hand-off in start order
+     - Entry handed off ahead of an older one
+     - 2,458
+     - 0 s
+   * - ``pipeline_set``
+     - 13
+     - Set held until the hand-off, not until the layout is built
+     - Request to the set passed a placement in flight
+     - 3,298
+     - 0 s
+   * - ``pipeline_sets``
+     - 14
+     - Super-block miss waits behind a block miss in flight
+     - MSHR allocated ahead of an older block miss
+     - 74,856
+     - 4 s
+   * - ``pipeline_sets``
+     - 15
+     - Lookup waits for a queued update of its history set
+     - Lookup missed an older update of its history set
+     - 1,269
+     - 0 s
+   * - ``pipeline_sets``
+     - 16
+     - Unfilled record counts the key of every resident of its set
+     - Lookup missed an older update of its history set (found when the record is filled)
+     - 80,052
+     - 3 s
+   * - ``pipeline_overlap``, ``WRITE_SBS=1``
+     - 17
+     - Hand-off merges an attacher still in stage 4
+     - Placement lost the line state of an attached write
+     - 17,007
+     - 0 s
+   * - ``pipeline_overlap``
+     - 18
+     - Attach limit over all placements in flight
+     - Deadlock
+     - 259,584
+     - 19 s
 
 Findings
 ========
@@ -470,10 +590,10 @@ block miss (FAULT 9). The update record must be reserved when the block miss lea
 the decision entry, because a hit to the other set can pass the decision and queue its
 early update first (FAULT 10). A block miss must leave stage 4 only once the issue slot
 is empty, or its MSHR can hand its near operations ahead of an older hit of the set that
-is still waiting for the near scheduler (FAULT 11). The decision entry and the placement
-entry must not be busy together, or the younger of the two can hand off first (FAULT 12).
-With all four rules in place, the one-set run finds no error, and the two-set run found
-none in the states it explored before it was stopped.
+is still waiting for the near scheduler (FAULT 11). The fourth rule kept the decision
+entry and the placement entry from being busy together, so that the younger of the two
+could not hand off first. The hand-off order of the current structure replaces it, and
+FAULT 12 now takes out that order.
 
 A lookup hit must be dropped in the cycle its MSHR retires, not when the request is
 decided. Once a decision allocates MSHRs off the main path, a request that found MSHR M
@@ -512,7 +632,39 @@ reserved update record only when it wrote the layout, so an early update from a 
 the other set filled the queue, the attacher in stage 4 waited for room, and the
 placement waited for the attacher. The slice fills the record as soon as the layout is
 built, ahead of the placement, for this reason (``plc_tag_place``), and the model now
-does the same.
+does the same. The placement no longer waits for an attacher at all, so none of these
+three deadlocks can come back.
+
+Two placement entries beside the decision entry need seven more rules, and the pipeline
+model finds a case for each one taken out. Entries must hand off in the order they
+started, or a block miss that started behind a placement of another set hands its MSHR,
+held request and trace ahead of it (FAULT 12,
+``murphi_pipe_decision_placement_exclusive.txt``). A set must stay held until its entry
+has handed off, not only until the layout is built, or a younger request to the set
+reaches stage 4 on the old layout (FAULT 13). A super-block miss must wait while the
+decision entry holds a block miss, or it takes an MSHR ahead of the older block miss,
+which takes its own only at the hand-off (FAULT 14). A predictor lookup must wait for an
+older queued update of its history set, or it reads the table before that update is
+written (FAULT 15). An unfilled record must count as holding the key of every resident of
+its set, not only its own key, because the neighbor it evicts is written with it (FAULT
+16). A hand-off must merge the line state of an attacher that still waits in stage 4, or
+the write of that attacher is lost from the layout (FAULT 17). The attach limit must
+count the attachers of all placements in flight together. Counted per placement, the
+attachers of the younger placement fill the hold queue, and the older placement cannot
+hand its demanded request (FAULT 18, a deadlock).
+
+The first FAULT 0 run of the updated model, on two sets with three requests in flight,
+stopped on a case against the design text (``murphi_pipe_attacher_after_retire.txt``). A
+placement hands off while its attacher waits in stage 4 behind a hit that waits for the
+near scheduler. The MSHR of the placement then fills, releases its demanded request and
+retires before the attacher is decided. The design text sends every attacher to the hold
+output tagged with that MSHR and with its offset from the start slot, so the attacher
+would be held on a retired MSHR, and released by whichever operation takes the MSHR
+next, with that operation's start slot. The model now decides an attacher whose
+placement has handed off like any other request on the written layout, which the
+stage 3 lookup rule of the slice already does for a request whose MSHR retires. The
+case has gone to the designer of the tag pipeline, and the design text must still say
+how the slice handles it.
 
 The far read error rules of the Slice Interface hold in the message model: a failed line
 answered SLVERR until a full write or the repair step, failures kept by line address
@@ -533,19 +685,27 @@ Decisions
 
 The following choices were made where the rules left room:
 
-- A block miss merges only into an MSHR that has not raised op_ready.
+- In the message model a block miss merges only into an MSHR that has not raised
+  op_ready. The pipeline model never merges a block miss, as the slice does not.
 - A moved line is read into its own move entry and written once the data is back, one
   move at a time per MSHR.
 - Every held request, including a demanded read, is answered through the near port after
   the fill, so answering from the far read buffer is not modelled.
 - A partial write is modelled as a write of the whole line that still needs the far read.
 - A flush step evicts one resident.
-- The pipeline model keeps a non-attacher in stage 3, not stage 2, while a placement is in
-  flight, and the placement waits while an attacher is in stage 3 or stage 4. An attacher
-  therefore never waits at stage 4 for the start slot. A request in stage 3 counts as an
-  attacher only while it can still attach under the limit, as ``s2_attach_o`` of
-  ``plc_tag_attach`` does in the slice, and only while stage 4 is empty. Behind another
-  request in stage 4 it is decided on the new layout if the placement finishes first.
+- The pipeline model keeps a request to a set with an entry in flight in stage 3, not
+  stage 2, and decides at stage 4 where the slice decides at stage 3. A request counts
+  as an attacher when it moves into stage 4 under the attach limit, as ``s2_attach_o``
+  of ``plc_tag_attach`` does when the slice's request leaves stage 2.
+- An attacher whose placement hands off while it waits in stage 4 is decided on the
+  written layout like any other request. The design text does not say this yet (see
+  Findings).
+- The order queue of the slice is modelled as a count, in each entry, of the older
+  entries still in flight. Two hand-offs may come in one cycle in the model, which
+  covers every order the slice can take.
+- The record of a placement or block miss always holds its own key, as if its request
+  crossed a threshold, so that a lookup has the most keys to wait for. An attacher
+  always queues a record, and a hit queues one when the model chooses a crossing.
 - A far read error is fixed when the miss that issues the read is decided, and it fails
   the observed line only. The slice learns of it when the far response arrives, and
   requests decided in between are answered as the Slice Interface states, so the model
@@ -555,16 +715,18 @@ The following choices were made where the rules left room:
 - The pipeline model hands a block miss to the decision entry from stage 4 and keeps the
   younger requests to its set in stage 3, as behind a placement. Only hits for the near
   side enter the issue slot, because held requests go to the hold queue at stage 4.
-- The footprint is fixed by the demanded line, and it is not looked up. The victim policy is one bit that the placement only has to carry unchanged,
-  because with two super-blocks the victim is forced.
+- The footprint is fixed by the demanded line. The lookup is modelled for its order
+  only, not for the footprint it returns. The victim policy is one bit that the
+  placement only has to carry unchanged, because with two super-blocks the victim is
+  forced.
 
 Left out
 ========
 
-The models leave out the predictor lookup and table contents, the victim ranks and
-thresholds (with two super-blocks a placement never depends on them), the far reads that
-start before the placement and the parked fills, invalidation, reset, upstream R and B
-ordering per ID, and forwarding from the write-back buffer.
+The models leave out the predictor table contents and the footprint a lookup returns, the
+victim ranks and thresholds (with two super-blocks a placement never depends on them), the
+far reads that start before the placement and the parked fills, invalidation, reset,
+upstream R and B ordering per ID, and forwarding from the write-back buffer.
 
 The message model holds one set and checks runs of at most three decisions from reset. It
 has at most one far read error per run, on the observed line, and no near errors or far
@@ -573,10 +735,12 @@ failure at the write-back engine, after a victim group has been taken, is left o
 Repair records are not kept per MSHR, because with one failure per run no MSHR waits for
 an older repair.
 
-The pipeline model has no data, no errors, no maintenance or repair steps, and at most two
-requests in flight. In the default run of ``make model`` it also has no requests to set 1,
-so every request that passes an entry of another set in flight is left out, no writes to
-super-block 1, and no policy markers, so the placement's policy capture is checked only
-with ``POLICY_MARKERS=1`` (as in the fault runs). Super-block 1 is then never dirty, so a
-victim group is taken only when super-block 0 is evicted. Each of these can be set back
-(see Running the models), but the runs do not finish within the limit.
+The pipeline model has no data, no errors and no maintenance or repair steps, so the
+decision entry holds only block misses. It has two MSHRs, one victim group and a hold
+queue of two, so at most one request attaches to the placements in flight. Each run of
+``make model`` leaves out what the table under Runs says, and none has a block miss in
+flight beside two placements or policy markers. Every super-block has a key of its
+own, so a reserved record whose own key is also the key of a miss in another set is left
+out. The placement's policy capture is
+checked only with ``POLICY_MARKERS=1``, as in the FAULT 6 run. The larger cuts can be set
+back (see Running the models), but they do not finish within the limit.

@@ -178,7 +178,7 @@ and a far latency of 150 cycles.
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
-| Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
+| Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 24 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 42 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 148 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 43 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` in `.ci/run` |
 | Cell count, whole slice | None stated | 1,255,611 cells, on the RTL before the attach tail RAMs and the failed-line drop fix | `make synth` |
 | Macro count, whole slice | None stated | 169 (48 fakeram7_256x256, 72 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
@@ -286,9 +286,17 @@ of the paths that end in it.
   argument and on the simulation checker, because the stage contracts that remain
   (`choice_lru_ok`, `choice_max_min_ok`) did not close within the time limit (Victim
   Selector Proofs, section Remaining cuts).
-- `make model` runs the pipeline model with one set, writes to one super-block and no
-  policy markers, so requests that pass an entry of another set in flight and the policy
-  capture are not checked by its default run (Ordering Models, section Left out).
+- `make model` runs the pipeline model in three cuts, because the full model does not
+  finish within five minutes. No default run has writes together with two sets, a block
+  miss in flight beside two placements (three sets) or policy markers, so an attached
+  write beside a placement of another set is checked only in a fault run and the policy
+  capture only with `POLICY_MARKERS=1` (Ordering Models, section Runs).
+- Porgy-LLC Slice Design does not say how an attached request is decided when its
+  placement hands off and its MSHR retires before the request leaves stage 3. Sent to the
+  hold queue with its offset, as the text reads, it would wait on a retired MSHR. The
+  pipeline model decides such a request on the written layout like any other request
+  (`dv/tests/cases/murphi_pipe_attacher_after_retire.txt`), and no top-level test
+  covers the case yet.
 - `cp_placement_run_every_resident` is never reached (listed). A candidate run that
   holds every resident cannot be scored in any shipped build, because a run over every
   resident but one already spans at least 192 slots and covers any incoming super-block
