@@ -273,11 +273,6 @@ begin
   return exists l : LineId do t.res[s].state[l] = DIRTY endexists;
 end;
 
-function HasAbove(t : TagSet; s : SbId; l : LineId) : boolean;
-begin
-  return exists j : LineId do j > l & t.res[s].state[j] != ABSENT endexists;
-end;
-
 -- Chain and CAM helpers
 
 function PosOfMshr(m : MshrId) : ChainLen;
@@ -418,11 +413,6 @@ end;
 function Entries() : 0..PLACES + 1;
 begin
   return Places() + (dec.valid ? 1 : 0);
-end;
-
-function Held(st : SetId) : boolean;
-begin
-  return (dec.valid & dec.set = st) | exists p : PlaceId do place[p].valid & place[p].set = st endexists;
 end;
 
 function Attached() : 0..PLACES * ATTACH;
