@@ -50,7 +50,7 @@ target fails. A run with a ``FAULT`` set is expected to fail in this way.
 
 Each model has a constant ``FAULT``, 0 by default. Setting it to another value takes one
 rule out, so that you can replay the case that the rule prevents. The cases are listed in
-the tables below. Message model cases 1 to 6 and pipeline cases 1 to 18 also have a test
+the tables below. Message model cases 1 to 6 and pipeline cases 1 to 19 also have a test
 case description in ``dv/tests/cases``. Message model cases 7 and 8, for far read errors,
 do not have one yet.
 
@@ -540,6 +540,12 @@ states after 201 s, and four decisions without errors had taken 3,070,206 states
      - Deadlock
      - 259,584
      - 19 s
+   * - ``pipeline_set``
+     - 19
+     - Placement start only with the issue slot empty
+     - Operation handed ahead of an older hit of its set in the issue slot
+     - 4,784
+     - 0 s
 
 Findings
 ========
@@ -635,7 +641,7 @@ built, ahead of the placement, for this reason (``plc_tag_place``), and the mode
 does the same. The placement no longer waits for an attacher at all, so none of these
 three deadlocks can come back.
 
-Two placement entries beside the decision entry need seven more rules, and the pipeline
+Two placement entries beside the decision entry need eight more rules, and the pipeline
 model finds a case for each one taken out. Entries must hand off in the order they
 started, or a block miss that started behind a placement of another set hands its MSHR,
 held request and trace ahead of it (FAULT 12,
@@ -651,7 +657,10 @@ its set, not only its own key, because the neighbor it evicts is written with it
 the write of that attacher is lost from the layout (FAULT 17). The attach limit must
 count the attachers of all placements in flight together. Counted per placement, the
 attachers of the younger placement fill the hold queue, and the older placement cannot
-hand its demanded request (FAULT 18, a deadlock).
+hand its demanded request (FAULT 18, a deadlock). A placement, like a block miss, must
+start only once the issue slot is empty, or its MSHR and victim group can hand their near
+operations ahead of an older hit of the set that still waits for the near scheduler
+(FAULT 19).
 
 The first FAULT 0 run of the updated model, on two sets with three requests in flight,
 stopped on a case against the design text (``murphi_pipe_attacher_after_retire.txt``). A

@@ -28,7 +28,7 @@ const
   EARLY_UPDATES : 1;
   POLICY_MARKERS : 1;
 
-  -- Set FAULT to 1..18 to replay a case with its rule taken out.
+  -- Set FAULT to 1..19 to replay a case with its rule taken out.
   -- 1 S3 lookup blind to the S4 allocation of the same cycle,
   -- 2 MSHR retires past a lookup hit still in S3 or S4,
   -- 3 one CAM entry per super-block, 4 no bypass into the S1 read,
@@ -45,7 +45,8 @@ const
   -- 15 predictor lookup never waits for queued updates,
   -- 16 reserved record counted by its own key only,
   -- 17 attacher in S4 not merged at the hand-off,
-  -- 18 attach limit counted per placement
+  -- 18 attach limit counted per placement,
+  -- 19 placement start with an older request in the issue slot
   FAULT : 0;
 
   LOOK_TABLE : UPDATES;
@@ -915,9 +916,10 @@ begin
       "request to the set passed a placement in flight";
     assert !(dec.valid & dec.set = st) "request to the set passed a decision in flight";
 
-    -- Wait for the issue slot, and start a block miss only once it is empty
+    -- Wait for the issue slot, and start an entry only once it is empty
     if issue.valid
-      & !(FAULT = 11 & !x.attach & Classify(x.view, x.sb, x.line) = BLOCK_MISS) then
+      & !(FAULT = 11 & !x.attach & Classify(x.view, x.sb, x.line) = BLOCK_MISS)
+      & !(FAULT = 19 & !x.attach & Classify(x.view, x.sb, x.line) = SB_MISS) then
       advance := false;
     elsif !CanDecide(x.view, x, early) then
       advance := false;
