@@ -329,7 +329,7 @@ Results
 =======
 
 The runs below were made with ``make model`` and ``FAULT=n RUNS=X make model`` on the
-shared eight-core machine while other jobs held its load average at about 12 to 17. Every
+shared eight-core machine while other jobs held its load average at about 12 to 18. Every
 run used ``rumur --threads 2``, and the times are the verifier's own. The ``messages``
 FAULT 0 row is from the last ``make model``. The other ``messages`` rows come from
 earlier runs of the same message model, which has not changed since, on a machine with a
@@ -365,7 +365,7 @@ states after 201 s, and four decisions without errors had taken 3,070,206 states
      - None
      - No error
      - 342,984
-     - 24 s
+     - 32 s
    * - ``messages``
      - 1
      - Hold on the youngest operation (review R1)
@@ -419,19 +419,19 @@ states after 201 s, and four decisions without errors had taken 3,070,206 states
      - None
      - No error
      - 809,257
-     - 42 s
+     - 52 s
    * - ``pipeline_sets``
      - 0
      - None
      - No error
      - 1,968,829
-     - 148 s
+     - 131 s
    * - ``pipeline_overlap``
      - 0
      - None
      - No error
      - 482,101
-     - 43 s
+     - 39 s
    * - ``pipeline_set``
      - 1
      - Stage 3 lookup sees the stage 4 allocation
@@ -670,10 +670,10 @@ retires before the attacher is decided. The design text sends every attacher to 
 output tagged with that MSHR and with its offset from the start slot, so the attacher
 would be held on a retired MSHR, and released by whichever operation takes the MSHR
 next, with that operation's start slot. The model now decides an attacher whose
-placement has handed off like any other request on the written layout, which the
-stage 3 lookup rule of the slice already does for a request whose MSHR retires. The
-case has gone to the designer of the tag pipeline, and the design text must still say
-how the slice handles it.
+placement has handed off like any other request on the written layout, as the slice
+already does for a request whose MSHR retires after its stage 3 lookup (Porgy-LLC Slice
+Design, section Ordering model). The design text does not yet say how the slice handles
+an attacher in this case.
 
 The far read error rules of the Slice Interface hold in the message model: a failed line
 answered SLVERR until a full write or the repair step, failures kept by line address
