@@ -347,7 +347,8 @@ states in 247 s), and without early updates by hand (1,630,000 states in 162 s, 
 queued). Three sets of one super-block, reads only and three requests, which would have
 put a block miss beside two placements, were stopped by hand, with early updates after
 1,640,000 states and without them after 820,000 states in 48 s, with 294,467 states
-still queued. The message model with four
+still queued. None of these runs had found an error in the states it explored, which is
+not a pass. The message model with four
 decisions, far read errors and both super-blocks observed was stopped by hand at 820,000
 states after 201 s, and four decisions without errors had taken 3,070,206 states.
 
