@@ -340,7 +340,9 @@ rows (decision and placement never busy together), because that rule is gone.
 The larger cuts of the current pipeline model did not finish within the limit. Two sets
 with writes to super-block 0 of set 0 were stopped at 300 s, with three requests in flight
 after 3,240,000 states in 225 s with about 1,000,000 still queued, and with two after
-4,040,000 states in 275 s with 368,604 still queued. One set with three
+4,040,000 states in 275 s with 368,604 still queued. Without early updates and with two
+requests, that run was stopped by hand after 3,250,000 states in 165 s with 141,668 still
+queued. One set with three
 requests in flight was stopped at 300 s with writes to super-block 0 (3,650,000 states
 in 270 s) and by hand with writes to both super-blocks (4,050,000 states in 234 s). Two
 sets of one super-block with writes and three requests were stopped at 300 s (2,850,000
