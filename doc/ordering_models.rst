@@ -676,8 +676,8 @@ would be held on a retired MSHR, and released by whichever operation takes the M
 next, with that operation's start slot. The model now decides an attacher whose
 placement has handed off like any other request on the written layout, as the slice
 already does for a request whose MSHR retires after its stage 3 lookup (Porgy-LLC Slice
-Design, section Ordering model). The design text does not yet say how the slice handles
-an attacher in this case.
+Design, section Ordering model). Porgy-LLC Slice Design now states the same rule
+(section Super-block miss placement, Attached requests).
 
 The far read error rules of the Slice Interface hold in the message model: a failed line
 answered SLVERR until a full write or the repair step, failures kept by line address
@@ -711,8 +711,7 @@ The following choices were made where the rules left room:
   as an attacher when it moves into stage 4 under the attach limit, as ``s2_attach_o``
   of ``plc_tag_attach`` does when the slice's request leaves stage 2.
 - An attacher whose placement hands off while it waits in stage 4 is decided on the
-  written layout like any other request. The design text does not say this yet (see
-  Findings).
+  written layout like any other request (see Findings).
 - The order queue of the slice is modelled as a count, in each entry, of the older
   entries still in flight. Two hand-offs may come in one cycle in the model, which
   covers every order the slice can take.

@@ -291,12 +291,10 @@ of the paths that end in it.
   miss in flight beside two placements (three sets) or policy markers, so an attached
   write beside a placement of another set is checked only in a fault run and the policy
   capture only with `POLICY_MARKERS=1` (Ordering Models, section Runs).
-- Porgy-LLC Slice Design does not say how an attached request is decided when its
-  placement hands off and its MSHR retires before the request leaves stage 3. Sent to the
-  hold queue with its offset, as the text reads, it would wait on a retired MSHR. The
-  pipeline model decides such a request on the written layout like any other request
-  (`dv/tests/cases/murphi_pipe_attacher_after_retire.txt`), and no top-level test
-  covers the case yet.
+- No top-level test yet covers an attached request whose placement hands off and whose
+  MSHR retires before the request leaves stage 3
+  (`dv/tests/cases/murphi_pipe_attacher_after_retire.txt`), nor the other pipeline model
+  cases of the overlapped decisions (FAULT 13 to 19 in Ordering Models).
 - `cp_placement_run_every_resident` is never reached (listed). A candidate run that
   holds every resident cannot be scored in any shipped build, because a run over every
   resident but one already spans at least 192 slots and covers any incoming super-block
