@@ -345,10 +345,6 @@ been synthesized since.
   miss in flight beside two placements (three sets) or policy markers, so an attached
   write beside a placement of another set is checked only in a fault run and the policy
   capture only with `POLICY_MARKERS=1` (Ordering Models, section Runs).
-- No top-level test yet covers an attached request whose placement hands off and whose
-  MSHR retires before the request leaves stage 3
-  (`dv/tests/cases/murphi_pipe_attacher_after_retire.txt`), nor the other pipeline model
-  cases of the overlapped decisions (FAULT 13 to 19 in Ordering Models).
 - `cp_placement_run_every_resident` is never reached (listed). A candidate run that
   holds every resident cannot be scored in any shipped build, because a run over every
   resident but one already spans at least 192 slots and covers any incoming super-block
