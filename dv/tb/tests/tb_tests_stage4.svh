@@ -356,3 +356,107 @@ class tb_dec_stage4_test extends tb_stage4_test;
   endtask
 
 endclass
+
+// Block misses over many sets, one per set, back to back
+class tb_bm_rate_test extends tb_stage4_test;
+
+  int sets;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+    sets = SETS < 256 ? SETS : 256;
+  endfunction
+
+  // Give every set one 4-line resident with a hole after it
+  task prepare();
+    phase($sformatf("4-line residents in %0d sets", sets));
+    env.set_default_fp(lines(0, 3));
+    for (int s = 0; s < sets; s++) void'(env.read(env.addr_of(3, s, 0), s % 64, env.fresh_hint()));
+    env.wait_idle();
+  endtask
+
+  // Grow every resident by one line, with a super-block miss to an earlier set behind each
+  // block miss when asked, and report the decisions per 100 cycles
+  task stream(string label, int line, bit mixed, output real rate);
+    int from;
+    int grown;
+    int placed;
+    int others;
+    int expected;
+    longint first_cycle;
+    longint last_cycle;
+
+    phase($sformatf(
+          "%s: block misses on line %0d of %0d sets%s",
+          label,
+          line,
+          sets,
+          mixed ? ", each followed by a super-block miss" : ""
+          ));
+    from = ssb.traced.size();
+    for (int s = 0; s < sets; s++) begin
+      void'(env.read(env.addr_of(3, s, line), s % 128, env.fresh_hint()));
+      if (mixed && s >= 4)
+        void'(env.read(env.addr_of(60 + line, s - 4, 0), 128 + s % 64, env.fresh_hint()));
+    end
+    env.wait_idle();
+
+    // Count the decisions and take the cycles of the first and the last
+    grown = 0;
+    placed = 0;
+    others = 0;
+    first_cycle = -1;
+    last_cycle = -1;
+    for (int i = from; i < ssb.traced.size(); i++) begin
+      if (ssb.traced[i].kind == TRACE_BM_GROW) grown++;
+      else if (ssb.traced[i].kind == TRACE_SB_MISS) placed++;
+      else others++;
+      if (first_cycle < 0) first_cycle = ssb.traced_cycle[i];
+      last_cycle = ssb.traced_cycle[i];
+    end
+    expected = mixed ? sets - 4 : 0;
+    check(grown == sets && placed == expected && others == 0, $sformatf(
+          "%s: %0d grow, %0d super-block miss and %0d other decisions traced, expected %0d and %0d",
+          label,
+          grown,
+          placed,
+          others,
+          sets,
+          expected
+          ));
+    rate = 0.0;
+    if (grown + placed > 1 && last_cycle > first_cycle)
+      rate = 100.0 * real'(grown + placed - 1) / real'(last_cycle - first_cycle);
+    $display(
+        "[%0d] %s: %0d block misses and %0d super-block misses decided in %0d cycles, %0.1f per 100 cycles",
+        env.cycle, label, grown, placed, last_cycle - first_cycle, rate);
+  endtask
+
+  task body();
+    real slow;
+    real fast;
+    real mixed;
+    int  latency;
+
+    env.near_mem.read_jitter = 0;
+    prepare();
+    latency = env.far_mem.read_latency;
+    stream($sformatf("far latency %0d", latency), 4, 1'b0, slow);
+
+    // Shorten the far latency, so that the MSHRs stop limiting the rate
+    env.far_mem.read_latency = 10;
+    stream("far latency 10", 5, 1'b0, fast);
+    stream("far latency 10, mixed", 6, 1'b1, mixed);
+    env.far_mem.read_latency = latency;
+
+    phase($sformatf(
+          "decisions per 100 cycles: block misses %0.1f at far latency %0d and %0.1f at 10, %0.1f mixed",
+          slow,
+          latency,
+          fast,
+          mixed
+          ));
+    check(slow > 0.0 && fast > 0.0 && mixed > 0.0, "no decision rate measured");
+  endtask
+
+endclass
