@@ -256,10 +256,11 @@ of the paths that end in it.
   step leaves stage 3 only when no other entry is busy and a victim group is free. At
   most 16 requests (half the hold queue) attach to the placements in flight together,
   and a request to the demanded line itself never attaches, so it waits for the layout.
-- The final RTL of the overlapped decisions ran the regression entries of the default
-  build, 64 sets, 64 sets with 16 tags and 256 sets with 32-line super-blocks
-  (`make test-top` with `COVERAGE=0`, 129 runs, 124 passed, 5 listed). The entries of the
-  other four builds, `make coverage`, `make mutants`, `make formal` and `make synth` were
+- The final RTL of the overlapped decisions ran the regression entries of six of the
+  eight builds: the default build, 64 sets, 64 sets with 16 tags, 64 sets with 16 tags
+  and 32-line super-blocks, 128 and 256 sets with 32-line super-blocks (`make test-top`
+  with `COVERAGE=0`, 141 runs, 136 passed, 5 listed). The entries of the 512-set and
+  1,024-set builds, `make coverage`, `make mutants`, `make formal` and `make synth` were
   not run on it.
 - A repair step can be traced after younger hits of other sets were answered, when it
   waits at the head for a victim group. The testbench checks the trace position of
