@@ -692,7 +692,8 @@ requests across that depth, so that one round puts the hit in stage 4.
        sets with 16 tags, because with 8 tags no run that holds the most recent resident
        can win.
      - Passes. On the design with one structural decision at a time, 5 of 8 misses are
-       traced after the release.
+       traced after the release, and with the overlapped decisions 6 of 8, where the miss
+       behind 9 stalled reads also waits for stage 4.
    * - ``pipe_set_held_to_handoff``
      - ``R`` is the oldest resident of a full row. A miss of ``S`` that evicts ``R``, then
        reads of lines 0 and 1 of ``R`` 2 to 7 cycles after it, and in four more instances
@@ -707,6 +708,12 @@ requests across that depth, so that one round puts the hit in stage 4.
        hit must be answered while the block miss waits. A later miss under the key must
        fetch lines 0, 2 and 3. Four instances, default build and 64 sets with 16 tags.
      - Passes
+
+The pipeline model tests were run on the design with one structural decision at a time
+on the default build and on 64 sets with 16 tags, and on a merge with the overlapped
+decision path on every build of the list except 512 sets with 16 tags. Every run passed.
+Their runs on 64 sets, on 128 sets with 32-line super-blocks and on 512 sets with 16
+tags were not run on the design with one decision at a time.
 
 Unit tests
 ==========
