@@ -709,11 +709,13 @@ requests across that depth, so that one round puts the hit in stage 4.
        fetch lines 0, 2 and 3. Four instances, default build and 64 sets with 16 tags.
      - Passes
 
-The pipeline model tests were run on the design with one structural decision at a time
-on the default build and on 64 sets with 16 tags, and on a merge with the overlapped
-decision path on every build of the list except 512 sets with 16 tags. Every run passed.
-Their runs on 64 sets, on 128 sets with 32-line super-blocks and on 512 sets with 16
-tags were not run on the design with one decision at a time.
+The pipeline model tests were run on a merge with the overlapped decision path on every
+build of the list except 512 sets with 16 tags, and every run passed. On the design with
+one structural decision at a time, every run on the default build and on 64 sets with 16
+tags passed, except that ``pipe_decision_update_reserved`` on 64 sets with 16 tags was
+run only before its hits were moved off the ID of the held reads. The runs on 64 sets,
+on 128 sets with 32-line super-blocks and on 512 sets with 16 tags were not run on that
+design.
 
 Unit tests
 ==========
