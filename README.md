@@ -253,9 +253,13 @@ of the paths that end in it.
   without the stage 4 fix (mutant m36) fails the test on seeds 1 and 2 through the tag
   pipeline's `a_near_kept` assertion, not through a port check.
 - `dec_stage4` shows the stage 4 condition of a decision's hand-off only through the
-  trace. With the condition taken out (mutant m35) it fails because a block miss is
-  traced while an older read of its set still waits in stage 4 for the near port. No
-  wrong data or response order was seen in that run.
+  trace. It measures how many stalled reads a block miss can still be decided behind, and
+  checks the rounds with more reads than that. The measurement used super-block misses
+  until the overlapped decision path made them wait for stage 4 too. With the condition
+  taken out (mutant m35) the earlier version failed because a block miss was traced while
+  an older read of its set still waited in stage 4 for the near port. The mutant also
+  moves the new measurement up by one read, so the current version may no longer catch
+  m35, and it has not been run against it.
 - The pipeline model tests (`pipe_attach_limit_shared` to `pipe_decision_update_reserved`)
   build the order of each counterexample with held far reads, held far B, busy MSHRs or
   a stalled near AR channel, but the stage of a request is not visible at the ports.
