@@ -873,7 +873,7 @@ Each counterexample of the Murphi models is written up as a test case in
      - ``pipe_decision_update_reserved``, and ``decision_overlap`` by chance
    * - ``murphi_pipe_decision_after_s4``
      - Pipeline 11
-     - ``dec_stage4``, which fails on mutant m35 through the trace order
+     - ``dec_stage4``, whose version before the block-miss room measurement failed on mutant m35
    * - ``murphi_pipe_decision_placement_exclusive``
      - Pipeline 12
      - ``placement_block_miss``, ``decision_overlap``, ``placement_overlap``
