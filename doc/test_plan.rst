@@ -705,7 +705,8 @@ requests across that depth, so that one round puts the hit in stage 4.
        sets with 16 tags, because with 8 tags no run that holds the most recent resident
        can win.
      - Passes. On the design with one structural decision at a time, 5 of 8 misses are
-       traced after the release.
+       traced after the release, and with the overlapped decisions 6 of 8, where the miss
+       behind 9 stalled reads also waits for stage 4.
    * - ``pipe_set_held_to_handoff``
      - ``R`` is the oldest resident of a full row. A miss of ``S`` that evicts ``R``, then
        reads of lines 0 and 1 of ``R`` 2 to 7 cycles after it, and in four more instances
@@ -720,6 +721,14 @@ requests across that depth, so that one round puts the hit in stage 4.
        hit must be answered while the block miss waits. A later miss under the key must
        fetch lines 0, 2 and 3. Four instances, default build and 64 sets with 16 tags.
      - Passes
+
+The pipeline model tests were run on a merge with the overlapped decision path on every
+build of the list except 512 sets with 16 tags, and every run passed. On the design with
+one structural decision at a time, every run on the default build and on 64 sets with 16
+tags passed, except that ``pipe_decision_update_reserved`` on 64 sets with 16 tags was
+run only before its hits were moved off the ID of the held reads. The runs on 64 sets,
+on 128 sets with 32-line super-blocks and on 512 sets with 16 tags were not run on that
+design.
 
 Unit tests
 ==========
@@ -882,7 +891,7 @@ Each counterexample of the Murphi models is written up as a test case in
      - ``pipe_decision_update_reserved``, and ``decision_overlap`` by chance
    * - ``murphi_pipe_decision_after_s4``
      - Pipeline 11
-     - ``dec_stage4``, which fails on mutant m35 through the trace order
+     - ``dec_stage4``, whose version before the block-miss room measurement failed on mutant m35
    * - ``murphi_pipe_decision_placement_exclusive``
      - Pipeline 12
      - ``placement_block_miss``, ``decision_overlap``, ``placement_overlap``
