@@ -40,7 +40,7 @@ work=$(cd "${BUILD:-build}/mutants" && pwd)
 
 # Cache the C++ compiles, also when the script is called outside make
 export OBJCACHE=${OBJCACHE-$(command -v ccache > /dev/null && echo ccache)}
-export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
+export CCACHE_DIR=${CCACHE_DIR:-$(dirname "$work")/ccache}
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
 # Keep every generated C++ file on its own (no output groups). A mutated line then changes
