@@ -209,8 +209,9 @@ and a far latency of 150 cycles.
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
 | `.ci/run`, 8 cores | About 30 minutes | 50 minutes, 240 CPU minutes (lint 1, elab 3, test 110, mutants 109, formal 17), with other jobs on the machine | `.ci/run` |
-| Line coverage of `rtl/` | At least 90% | 99.4% (1,565 of 1,575 lines that carry a line point), lowest unit the CSR at 94.9% | `make coverage` over the 143 passing top-level runs |
-| Branch coverage of `rtl/` | At least 90% | 99.0% (1,239 of 1,252 branches), lowest unit the predictor at 96.3% | As above |
+| `.ci/run`, 2 cores | Under 100 minutes | Past the target. After 101 minutes lint (3 minutes), test (98, 158 passed, 5 listed known failures) and coverage (0.2) had passed, elab (6) and formal (51, all 54 tasks) had passed beside them, and make mutants was still running. These stages used 179 CPU minutes (test 139, formal 30, elab 3, lint 1.5). Run with `JOBS=2 PAR=2 FORMAL_JOBS=1` and an empty `HOME`, on the RTL before the overlapped decisions | `.ci/run` under `taskset -c 6,7` |
+| Line coverage of `rtl/` | At least 90% | 99.4% (1,574 of 1,584 lines that carry a line point), lowest unit the CSR at 94.9% | `make coverage` over the 156 passing runs (13 unit testbenches, 143 top-level runs) of the 2-core `.ci/run` |
+| Branch coverage of `rtl/` | At least 90% | 99.4% (1,249 of 1,256 branches), lowest unit the victim selector at 97.0% | As above |
 | Cover points of Porgy-LLC Test Plan | Every point reached | 71 of 72 reached, `cp_placement_run_every_resident` listed as unreachable | As above |
 
 
@@ -241,12 +242,20 @@ been synthesized since.
 
 ## Known issues
 
-- `.ci/run` is too slow for its limits. On 8 cores it took 50 minutes against about 30,
-  and its stages used 240 CPU minutes, so a 2-core machine would need over 120 minutes,
-  past CI's time limit. `make test` (110 CPU minutes) and `make mutants` (109) take nearly
-  all of it. ccache serves only repeated builds, because a mutated module changes almost
-  every generated file of the top-level build. The run was not measured pinned to two
-  cores.
+- `.ci/run` is too slow for its limits. Pinned to two cores it had not finished after 101
+  minutes, past the 100-minute target, and make mutants was still to run. `make test`
+  alone took 98 minutes and 139 CPU minutes there. By the times of its build and run
+  logs, roughly 60 of them go into the eight top-level builds (a default build took 466
+  CPU seconds when built alone) and roughly 60 into the 161 runs, and the rest into the
+  unit builds, which are now instrumented for coverage too.
+  `make formal` used 30 CPU minutes beside it. Even packed perfectly, the stages before
+  the mutants need 90 minutes of two cores. The 8-core figure of 50 minutes predates the
+  split functions, the `-O0` run-once code and the shared mutant baselines, and it was not
+  measured again.
+- The mutant builds keep every generated file apart, so that ccache serves a mutant from
+  its baseline. A whole top-level build in that form takes about three times the CPU time
+  of the grouped build of `make test` (about 1,400 CPU seconds, extrapolated from its first
+  113 of 370 files, against 466), which the baseline of each testbench pays once.
 @@DIRTY_KNOWN@@
 - `m5_reuse` forces a stage 4 request whose MSHR retires and is allocated again while
   it waits for the near port (Design Review, row M5) as far as the ports allow. The MSHR
