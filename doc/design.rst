@@ -669,10 +669,12 @@ writes in every three cycles, which held a dirty stream to 0.67 lines per cycle 
 row W8).
 
 On ``miss_stream_dirty`` in the default build the stream then runs at the rate of the
-tag pipeline's placement, exactly as the footprint stream without dirty victims. Signal
-counters bound into a copy of the testbench (not committed) saw no cycle in which the
-near queue was full, a producer of the near scheduler waited, the read-out waited for a
-write-back buffer entry or a far write waited. A write-back buffer entry lived about 198
+tag pipeline, not of the write-back path. Signal counters bound into a copy of the
+testbench (not committed) saw no cycle in which the near queue was full, a producer of the
+near scheduler waited, the read-out waited for a write-back buffer entry or a far write
+waited. The stream takes about 18 pipeline cycles per miss, one more than the footprint
+stream, because every super-block has a fresh hint and its miss waits one cycle in stage
+3 for the predictor result (review row O22). A write-back buffer entry lived about 198
 cycles, with 151 entries busy on average at 0.76 lines per cycle, so the 192 entries
 carry up to 0.97 lines per cycle.
 

@@ -111,9 +111,10 @@ pipelined victim read-out, and W7 and W8 from its measurement.
        0.17 lines per cycle.
      - Far read target missed on dirty streams
      - The write-back buffer has 192 entries.
-     - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.800
-       busy, listed as a known issue, limited by the placement as the footprint stream.
-       About 151 entries are busy on average at 0.76 lines per cycle.
+     - ``miss_stream`` passes on its checked figure. ``miss_stream_dirty`` reaches 0.889
+       busy, listed as a known issue, limited by the predictor lookup of every fresh hint
+       (O22). With the placement path of the single decision entry it reached 0.800, with
+       about 151 entries busy on average at 0.76 lines per cycle.
    * - R8
      - Reads served through the near port after their fill live about 240 cycles. At one
        super-block miss per 17.8 cycles that needs about 207 response buffer entries
@@ -473,7 +474,8 @@ pipelined victim read-out, and W7 and W8 from its measurement.
        slot (Porgy-LLC Slice Design, section Near port batching).
      - The ``near_sched`` unit test checks the grants, per-slot order and read data with
        two and with four producers busy. ``miss_stream_dirty`` stays listed, at 0.800
-       busy, where the near queue never fills and no producer waits.
+       busy with one placement in flight and 0.889 with two, where the near queue never
+       fills and no producer waits.
    * - W8
      - With the near port fixed (W7), far writes leave at two in every three cycles. The
        far scheduler's W queue has two entries, its data arrives a cycle after the take,
@@ -675,6 +677,19 @@ pipelined victim read-out, and W7 and W8 from its measurement.
        read their footprint, and that a write stream reaches about 0.2 busy with 32-entry
        hold queue and write-data buffer. This is listed as a known issue.
      - Not measured. No test runs a write footprint stream.
+   * - O22
+     - Every super-block of ``miss_stream_dirty`` has a fresh hint. The predictor lookup of
+       its miss is issued as the miss leaves stage 2 and answers two cycles later, so the
+       miss waits one cycle in stage 3 for its footprint. The next line of its super-block
+       cannot attach before the footprint is known, and waits in stage 2 behind it. The
+       stream takes 18.0 pipeline cycles per miss, where 17.8 are allowed. The footprint
+       stream, whose footprints are all forwarded from the update queue, takes 17.2.
+     - Far read target missed on streams with a fresh hint per super-block
+     - None in this design. The result could come a cycle sooner from a lookup issued in
+       stage 1, with the clash and forward checks repeated against the records pushed or
+       reserved in stages 2 and 3, or from a one-cycle predictor.
+     - ``miss_stream_dirty``, listed, 0.889 on 2,048 and on 64 sets. The wait was counted
+       with signal counters bound into a copy of the testbench (not committed).
 
 Known issues
 ============
@@ -684,7 +699,9 @@ The following cases stay open in the current design:
 * A stream of super-block misses that writes its footprint lines reaches about 0.2 far
   read busy by the budget, because every write to a pending line holds a hold queue and
   a write-data buffer entry for about a far latency (O21). It is not measured.
-* @@DIRTY@@
+* Streams with a fresh hint per super-block, such as the dirty-victim stream, reach 0.889
+  far read busy against 0.90, because each miss waits one cycle in stage 3 for its
+  predictor result (O22). The footprint stream reaches 0.941.
 * The ports show neither MSHR indices nor pipeline stages, so ``m5_reuse`` infers the
   MSHR reuse of M5 from the trace and the timing of the near reads. Without the fix it
   fails on an internal assertion, not on a port check.

@@ -158,8 +158,8 @@ Performance tests
    * - ``miss_stream_dirty``
      - The streams of ``miss_stream``
      - Far read channel busy at least 0.90 on the dirty-victim stream
-     - Fails, listed, at 0.505, because the near scheduler takes one of the 32 near
-       operations of a dirty miss per cycle
+     - Fails, listed, at 0.889 on 2,048 and on 64 sets, because every super-block of the
+       dirty stream has a fresh hint and its miss waits one cycle for its predictor lookup
    * - ``bm_rate``
      - A 4-line resident in each of 256 sets (every set on 64 sets), then one block miss
        on the next line of every resident, back to back, at the far latency of 150
@@ -177,7 +177,7 @@ Performance tests
      - Row switches per 100 near operations, counted at the near port as consecutive AR,
        and consecutive AW, to different rows, equal ``ROW_SW_RD`` and ``ROW_SW_WR``, and
        batching lowers the figure by at least 10%. Data against the model.
-     - Fails, listed. Batching lowers the figure only from 48.4 to 45.8 on seed 1, because
+     - Fails, listed. Batching lowers the figure only from 46.2 to 43.9 on seed 1, because
        the near queue offers at most 8 operations to choose from
    * - ``batching_rows``
      - Two full super-blocks in two sets, then 512 hits that alternate between the two
@@ -483,7 +483,9 @@ are made in addition. Unless noted, they run on the default build.
        for 400 cycles after the last request is accepted. The read is then released, and
        every response is compared with the model. Runs on the default build and on 64 sets
        with 16 tags.
-     - Passes
+     - Passes on the default build. Fails, listed, on 64 sets with 16 tags, where the
+       second and third rounds hold only 14 of the 16 victim groups, so only 3 requests
+       are accepted while the placement is in flight
 
 Overlap tests
 -------------

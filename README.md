@@ -187,10 +187,10 @@ and a far latency of 150 cycles.
 | Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 48 on all four builds it runs, no hit over | `make test` (`bm_overlap`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.941 on 2,048 sets, 0.941 on 64 sets | `make test-top` with `COVERAGE=0` (`miss_stream_fp`) |
-@@DIRTY_ROW@@
+| Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.889 on 2,048 sets, 0.889 on 64 sets (missed) | `make test` (`miss_stream_dirty` on 2,048 sets, `miss_stream_fp` on 64 sets, which prints the figure of every stream) |
 | Block misses decided per 100 cycles, two per set over 512 sets | None stated, a figure | 9.67 by reads, 25.00 by full writes, with one structural decision at a time | `make test` (`bm_stream`) |
 | Block misses decided per 100 cycles, one per set over 256 sets | None stated | 9.9 at a far latency of 150 cycles, 25.0 at 10, and 40.1 decisions when a super-block miss follows each block miss, on 2,048 sets | `make test-top` with `COVERAGE=0` (`bm_rate`) |
-@@BATCHING_ROW@@
+| Near row switches per 100 near operations, mixed workload | Lower with batching than without | 43.9 with `NEAR_BATCH` 8, 46.2 with 1 | `make test` (`batching`) |
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test-top` with `COVERAGE=0` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
@@ -256,7 +256,16 @@ been synthesized since.
   its baseline. A whole top-level build in that form takes about three times the CPU time
   of the grouped build of `make test` (about 1,400 CPU seconds, extrapolated from its first
   113 of 370 files, against 466), which the baseline of each testbench pays once.
-@@DIRTY_KNOWN@@
+- The far read channel reaches only 0.889 when the footprint stream evicts dirty victims
+  (`miss_stream_dirty`, listed), on 2,048 and on 64 sets. The write-back path is no
+  longer the limit: signal counters bound into a copy of the testbench (not committed)
+  saw no cycle in which the near queue was full, a near producer waited, the read-out
+  waited for a write-back buffer entry or a far write waited. Every super-block of the
+  dirty stream has a fresh hint, so its miss waits one cycle in stage 3 for the predictor
+  result, and the next request of its set waits behind it. The stream takes 18.0 tag
+  pipeline cycles per miss where 17.8 are allowed (Design Review, row O22). Any stream
+  with a fresh hint per super-block is expected to fall short in the same way, and none
+  with clean victims is run.
 - `m5_reuse` forces a stage 4 request whose MSHR retires and is allocated again while
   it waits for the near port (Design Review, row M5) as far as the ports allow. The MSHR
   index and the stage of the read are not visible at the ports. A copy of the slice
@@ -274,10 +283,10 @@ been synthesized since.
   build the order of each counterexample with held far reads, held far B, busy MSHRs or
   a stalled near AR channel, but the stage of a request is not visible at the ports.
   Where a request must wait in stage 3 or 4, the test sweeps the number of stalled reads
-  ahead of it and does not confirm which round reached the order. On the design that
-  takes one structural decision at a time, the second decision waits in stage 3, so the
-  attach and hand-off orders that the tests aim at do not arise there and the tests pass
-  on the model comparison alone. `pipe_attach_limit_shared` checks the shared attach
+  ahead of it and does not confirm which round reached the order. The tests were also run
+  on the earlier design, which takes one structural decision at a time. There the attach
+  and hand-off orders that they aim at do not arise, and they pass on the model comparison
+  alone, so a pass there says nothing about the orders. `pipe_attach_limit_shared` checks the shared attach
   limit only through the deadlock that a per-placement limit would cause, which the
   watchdog reports. `pipe_placement_after_s4` runs only on builds with 16 tags and 64-line
   super-blocks, because the hit makes its resident the most recent one, and only a
@@ -312,19 +321,20 @@ been synthesized since.
   hold queue and the maintenance start rule (Design Review, rows O14, O17 and O18) were
   not reviewed again after they were written. No test builds three hand-offs to one
   bank in a row or a full hold queue under a placement at the head.
-- `attach_limit` fails (listed). It expects more than 16 requests to be accepted while
-  one placement is in flight, but the placement now hands off 10 cycles after the miss
-  is accepted, when 7 of its 32 requests are in, because attached requests no longer
-  hold it back. Every response and the tag dump match the model. The attach limit is
-  reached only while a placement is held at the head of the order queue, which the test
-  does not arrange.
+- `attach_limit` on 64 sets with 16 tags fails (listed as `attach_limit:2`). The test
+  holds its placement open by filling every victim group with dirty evictions whose far
+  B are held, because a placement now hands off about 10 cycles after its miss when
+  nothing holds it. In the second and third rounds only 14 of the 16 far writes are
+  still waiting for B, so the placement finds a free group and hands off with 3 of its
+  32 requests in. Every response and the tag dump match the model. The default build
+  passes.
 - A super-block miss now waits in stage 3 while an older request waits in stage 4
   (Design Review, row O1). No test builds the case where that older request touches a
   line that the placement evicts, so the fix was read from the RTL and not simulated.
   `dec_stage4` finds its calibration point through this rule.
 - `placement_overlap` reads its own tag-debug values with a poll loop that stops after
   3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
-- Per-row batching lowers the row switches only from 48.4 to 45.8 per 100 near operations
+- Per-row batching lowers the row switches only from 46.2 to 43.9 per 100 near operations
   on the mixed workload of `batching` (listed), because the near queue offers at most
   eight operations to choose from. The test asks for 10%.
 - `r6_refetch` on 64 sets with 16 tags (seed 3) depends on timing. The test slows the
