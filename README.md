@@ -188,7 +188,7 @@ and a far latency of 150 cycles.
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.941 on 2,048 sets, 0.941 on 64 sets | `make test-top` with `COVERAGE=0` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.889 on 2,048 sets, 0.889 on 64 sets (missed) | `make test` (`miss_stream_dirty` on 2,048 sets, `miss_stream_fp` on 64 sets, which prints the figure of every stream) |
-| Block misses decided per 100 cycles, two per set over 512 sets | None stated, a figure | 9.67 by reads, 25.00 by full writes, with one structural decision at a time | `make test` (`bm_stream`) |
+| Block misses decided per 100 cycles, two per set over 512 sets | None stated, a figure | 9.67 by reads, 25.00 by full writes | `make test` (`bm_stream`) |
 | Block misses decided per 100 cycles, one per set over 256 sets | None stated | 9.9 at a far latency of 150 cycles, 25.0 at 10, and 40.1 decisions when a super-block miss follows each block miss, on 2,048 sets | `make test-top` with `COVERAGE=0` (`bm_rate`) |
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 43.9 with `NEAR_BATCH` 8, 46.2 with 1 | `make test` (`batching`) |
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test-top` with `COVERAGE=0` (`batching_rows`) |
