@@ -210,8 +210,8 @@ and a far latency of 150 cycles.
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
 | `.ci/run`, 8 cores | About 30 minutes | 50 minutes, 240 CPU minutes (lint 1, elab 3, test 110, mutants 109, formal 17), with other jobs on the machine | `.ci/run` |
 | `.ci/run`, 2 cores | Under 100 minutes | Past the target. After 101 minutes lint (3 minutes), test (98, 158 passed, 5 listed known failures) and coverage (0.2) had passed, elab (6) and formal (51, all 54 tasks) had passed beside them, and make mutants was still running. These stages used 179 CPU minutes (test 139, formal 30, elab 3, lint 1.5). Run with `JOBS=2 PAR=2 FORMAL_JOBS=1` and an empty `HOME`, on the RTL before the overlapped decisions | `.ci/run` under `taskset -c 6,7` |
-| Line coverage of `rtl/` | At least 90% | 99.4% (1,574 of 1,584 lines that carry a line point), lowest unit the CSR at 94.9% | `make coverage` over the 156 passing runs (13 unit testbenches, 143 top-level runs) of the 2-core `.ci/run` |
-| Branch coverage of `rtl/` | At least 90% | 99.4% (1,249 of 1,256 branches), lowest unit the victim selector at 97.0% | As above |
+| Line coverage of `rtl/` | At least 90% | 99.4% (1,684 of 1,694 lines that carry a line point), lowest unit the CSR at 94.9% | `make coverage` over the 200 passing runs of `.ci/run` on 8 cores |
+| Branch coverage of `rtl/` | At least 90% | 99.3% (1,355 of 1,364 branches), lowest unit the victim selector at 97.0% | As above |
 | Cover points of Porgy-LLC Test Plan | Every point reached | 71 of 72 reached, `cp_placement_run_every_resident` listed as unreachable | As above |
 
 
@@ -299,12 +299,10 @@ been synthesized since.
   step leaves stage 3 only when no other entry is busy and a victim group is free. At
   most 16 requests (half the hold queue) attach to the placements in flight together,
   and a request to the demanded line itself never attaches, so it waits for the layout.
-- The final RTL of the overlapped decisions ran the regression entries of six of the
-  eight builds: the default build, 64 sets, 64 sets with 16 tags, 64 sets with 16 tags
-  and 32-line super-blocks, 128 and 256 sets with 32-line super-blocks (`make test-top`
-  with `COVERAGE=0`, 141 runs, 136 passed, 5 listed). The entries of the 512-set and
-  1,024-set builds, `make coverage`, `make mutants`, `make formal` and `make synth` were
-  not run on it.
+- `make synth` was not run to the end on the overlapped decision path. A run on its first
+  version was stopped in ABC after 2 hours 6 minutes, when the machine ran short of memory
+  beside the test builds, so the timing of the new terms on the early lookup path is not
+  known. The whole-slice figures above are of the RTL before it.
 - A repair step can be traced after younger hits of other sets were answered, when it
   waits at the head for a victim group. The testbench checks the trace position of
   maintenance steps only, so the place of a repair step in the order is not checked.
