@@ -196,9 +196,9 @@ and a far latency of 150 cycles.
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` in `.ci/run` |
-| Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before the narrower victim layouts of the write-back engine | `make synth` |
+| Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before the narrower victim layouts of the write-back engine and the overlapped decisions | `make synth` |
 | Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46), on the RTL before the narrower victim layouts. `make elab` counts 174 on the current RTL | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint, on the RTL before the narrower victim layouts (-341.9 ps before the predictor change) | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint, on the RTL before the narrower victim layouts and the overlapped decisions (-341.9 ps before the predictor change) | `make synth` |
 | Worst paths, whole slice | None stated | The tag pipeline's CAM query through the predictor look-up into the history RAM read address, +39.6 ps, 61 logic levels. Next: the MSHR busy flags of the miss engine into the set chain's wait state (+202.8 ps, 56 levels) and the write-back engine's issue state into its far write register (+267.1 ps, 94 levels) | `make synth` |
 | Footprint predictor alone | Not negative at 333 MHz | 14,037 cells (20 fakeregfile_128x64), worst slack +1,530.8 ps (`lookup_valid_i` to the history RAM read address) | `syn/synth.sh` with `DESIGN_NAME=plc_predictor` |
 | Response scheduler alone | Not negative at 333 MHz | 100,881 cells (16 fakeregfile_128x64), worst slack +567.2 ps (the read order pick from `head_q` through the issue into `busy_q`) | `syn/synth.sh` with `DESIGN_NAME=plc_resp_sched` |
