@@ -122,13 +122,24 @@ unit's latency (144.6 ps), the repair after clock tree synthesis needed 12 hold 
 
 Hold is repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``). Without it, a flop-to-port
 path of the front end passed after global routing and ended at -3.0 ps at BC with the
-routed parasitics.
+routed parasitics. With the margin, the front end took 494 hold buffers after clock tree
+synthesis and 72 after global routing, and the far scheduler 715 and 821. The repair after
+global routing of the far scheduler ran for 45 minutes.
+
+Note that one latency is pessimistic at both corners. At BC the unit's own registers are
+clocked earlier than the mean, so a register that drives an output port through a
+buffer or two loses about half the WC to BC spread of the tree from its hold slack. In
+the front end the clock reached such a register 82.0 ps after the source at BC, against a
+port clock of 144.6 ps, and the routed path from ``pipe_req_o[46]`` to its port ended at
++0.6 ps, so the routed wires took about 19 ps of the margin. In the far scheduler
+every endpoint that the log of the repair after global routing shows is an output port
+(``m_far_wdata_o``, ``m_far_awaddr_o``, ``b_idx_o``), with -38.0 ps at the start.
 
 Because every unit is timed against the port delays of the SDC (20% of the cycle on each
-side), a path that crosses units is checked only by ``make synth``. The failing path from
-the tag pipeline into the predictor is not seen here.
+side), a path that crosses units is checked only by ``make synth``. The worst path of that run,
+from the tag pipeline into the predictor, is not seen here.
 
-Two units ran to completion in ``make pnr``, and both meet every criterion.
+Three units ran to completion in ``make pnr``, and all three meet every criterion.
 
 .. list-table::
    :header-rows: 1
@@ -166,10 +177,27 @@ Two units ran to completion in ``make pnr``, and both meet every criterion.
      - +17.7
      - 0
      - 0
+   * - Front end
+     - 64 sets
+     - 7,852
+     - 13
+     - 751.0
+     - +1,170.8
+     - +38.7
+     - +1,522.8
+     - +0.6
+     - 0
+     - 0
 
 
 The cells after layout include the tap cells and the clock, hold and repair buffers that
 the flow adds.
+
+The front end took 2 h 44 min on the shared machine, 1 h 26 min of it in detailed routing,
+which peaked at 5.2 GB. Its port clock latency was 144.6 ps, and that of the far
+scheduler 305.1 ps. The far scheduler was still in detailed routing after 3 h 10 min and
+has no routed figures yet. The hold queue, the predictor and the seven units past 40,000
+cells were not run, so they have no layout figures.
 
 Gate-level checks
 =================

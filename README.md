@@ -180,16 +180,16 @@ and a far latency of 150 cycles.
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error: 342,984 states in 58 s (messages, three decisions, with far read errors and repair) and 1,846,387 states in 166 s (pipeline, one set, writes to super-block 0 only, no policy markers), on a machine with a load average of about 28. The full one-set and two-set pipeline runs do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` in `.ci/run` |
-| Cell count, whole slice | None stated | 1,209,225 cells | `make synth` |
-| Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46) | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint (-341.9 ps before the predictor change) | `make synth` |
-| Worst paths, whole slice | None stated | The tag pipeline's CAM query through the predictor look-up into the history RAM read address, +39.6 ps, 61 logic levels. Next: the MSHR busy flags of the miss engine into the set chain's wait state (+202.8 ps, 56 levels) and the write-back engine's issue state into its far write register (+267.1 ps, 94 levels) | `make synth` |
+| Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before structural decisions could overlap | `make synth` |
+| Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46), on the same RTL | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint (-341.9 ps before the predictor change), on the RTL before structural decisions could overlap. Not measured on the current RTL | `make synth` |
+| Worst paths, whole slice | None stated | On the same RTL, the tag pipeline's CAM query through the predictor look-up into the history RAM read address, +39.6 ps, 61 logic levels. Next: the MSHR busy flags of the miss engine into the set chain's wait state (+202.8 ps, 56 levels) and the write-back engine's issue state into its far write register (+267.1 ps, 94 levels) | `make synth` |
 | Footprint predictor alone | Not negative at 333 MHz | 14,037 cells (20 fakeregfile_128x64), worst slack +1,530.8 ps (`lookup_valid_i` to the history RAM read address) | `syn/synth.sh` with `DESIGN_NAME=plc_predictor` |
 | Response scheduler alone | Not negative at 333 MHz | 100,881 cells (16 fakeregfile_128x64), worst slack +567.2 ps (the read order pick from `head_q` through the issue into `busy_q`) | `syn/synth.sh` with `DESIGN_NAME=plc_resp_sched` |
 | Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
-| Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 2 of 13 units finished and meet every criterion (set chain, CSR). The front end fails hold in clock tree synthesis (-95.1 ps). The other 10 units were not run (Layout and Gate-Level Runs) | `make pnr` |
+| Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3 of 13 units finished and meet every criterion (set chain, CSR, front end, whose BC hold slack is +0.6 ps). The far scheduler had not finished routing. The other 9 units were not run (Layout and Gate-Level Runs) | `make pnr` |
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
 | `.ci/run`, 8 cores | About 30 minutes | 50 minutes, 240 CPU minutes (lint 1, elab 3, test 110, mutants 109, formal 17), with other jobs on the machine | `.ci/run` |
@@ -200,7 +200,8 @@ and a far latency of 150 cycles.
 
 The table below gives each unit of that `make synth` run, timed at the slow corner with
 the tag, history and buffer arrays as macros. The slack of a unit is the worst setup slack
-of the paths that end in it.
+of the paths that end in it. The run was made on the RTL before structural decisions
+could overlap, and the current RTL has not been synthesized to the end (Known issues).
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack (ps) |
 | --- | --- | --- | --- | --- |
@@ -306,15 +307,21 @@ of the paths that end in it.
   of virtual memory, was still compiling after 15 minutes and was stopped, with 6.5 GB in
   use after 4 minutes. `tb_xcheck` was checked against a stub of `plc_slice` that
   drives X on two outputs, and it printed both and failed.
-- Only the set chain and the CSR have been laid out to completion (`make pnr`). On the
-  shared machine their runs took about 55 and 110 minutes. The predictor run was stopped
-  in clock tree synthesis after 18 minutes so that the smaller front end could take its
-  place. The far scheduler, the hold queue and the seven units past 40,000 cells have not
-  been run. They are expected to need hours each, and the victim selector (60,348 cells)
-  has no smaller build option.
-- The front end fails hold in `make pnr`. Clock tree synthesis stops with RSZ-0060
-  (maximum buffer count reached) after 1,464 hold buffers, with -95.1 ps hold slack left
-  (-130.4 ps before repair) at the write data pins (`wdata_in`) of the
-  `fakeregfile_32x46` macros in `u_wdb`, so the run has no routing or corner figures. The
-  start points of these paths were not read from the reports. Placement timing had +1,155.5
-  ps setup and +16.9 ps hold slack with an ideal clock.
+- Only the set chain, the CSR and the front end have been laid out to completion
+  (`make pnr`). On the shared machine their runs took about 55 minutes, 110 minutes and
+  2 h 44 min. The far scheduler was still in detailed routing after 3 h 10 min, so it has
+  no routed figures. The hold queue, the predictor and the seven units past 40,000 cells
+  have not been run. They are expected to need hours each, and the victim selector
+  (60,348 cells) has no smaller build option.
+- The front end passes hold at BC by only +0.6 ps, on the path from the `pipe_req_o[46]`
+  register to its port. The port clock carries one latency for both corners (the mean
+  of the WC and BC insertion delay), so at BC every register that drives an output port
+  is timed against a far-side edge about half the tree's corner spread too late. This
+  is pessimistic, but it puts hundreds of hold buffers on the output ports (821 in the far
+  scheduler after global routing alone), and the 20 ps repair margin is mostly used up by
+  the routed wires.
+- `make synth` has not been run to the end on the current RTL. The run on the first
+  version of the RTL with overlapping structural decisions was stopped in abc after
+  2 h 6 min, when Yosys had reached 3.5 GB and the machine had 2.5 GB left. The synthesis
+  figures above are of the RTL before that change, so the worst slack of the current RTL
+  at 333 MHz is not known.
