@@ -300,10 +300,6 @@ been synthesized since.
   step leaves stage 3 only when no other entry is busy and a victim group is free. At
   most 16 requests (half the hold queue) attach to the placements in flight together,
   and a request to the demanded line itself never attaches, so it waits for the layout.
-- `make synth` was not run to the end on the overlapped decision path. A run on its first
-  version was stopped in ABC after 2 hours 6 minutes, when the machine ran short of memory
-  beside the test builds, so the timing of the new terms on the early lookup path is not
-  known. The whole-slice figures above are of the RTL before it.
 - A repair step can be traced after younger hits of other sets were answered, when it
   waits at the head for a victim group. The testbench checks the trace position of
   maintenance steps only, so the place of a repair step in the order is not checked.
