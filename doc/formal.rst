@@ -27,7 +27,7 @@ time. To run one task by hand, for example ``choice_fit_3``::
    sby -f -d build/formal/choice_fit_3 dv/formal/plc_victim_sel.sby choice_fit_3
 
 The ``.sby`` file names its sources relative to the repository root, so it must be run from
-there. A task passes only when sby reports PASS. A failed, timed-out (600 s) or undecided
+there. A task passes only when sby reports PASS. A failed, timed-out (1,200 s) or undecided
 task fails the target.
 
 Request assumptions
@@ -408,8 +408,10 @@ Task                        Result  Time (s)  Task                    Result  Ti
 The three tasks added in this form take 11 s (``choice_steps``), 18 s
 (``result_best_run``) and 9 to 13 s each (``glue_overlap_<k>``). The join they replace,
 ``glue_overlap`` in one problem, timed out at 600 s in the run before on the same loaded
-machine. Note that ``list_entries`` took 523 s, close to the 600 s limit, so it is the
-first task that would fail on a busier machine.
+machine. Note that ``list_entries`` took 523 s there, and it did time out at 600 s in a
+``.ci/run`` on 8 cores while two layouts and a synthesis shared the machine (8 CPU seconds
+in 601 s of wall time), where it passes in 230 CPU seconds alone. The limit is therefore
+1,200 s. It bounds only the wall time of a task, and the depth of every proof is the same.
 
 The ``cover_hole`` task reaches one trace for each of: an eviction, and a placement into a
 hole with no eviction and more than two valid residents. The ``cover`` task reaches one

@@ -46,7 +46,7 @@ cover: mode cover
 cover: depth 6
 cover_hole: mode cover
 cover_hole: depth 6
-timeout 600
+timeout 1200
 
 [engines]
 smtbmc bitwuzla
