@@ -409,8 +409,8 @@ The three tasks added in this form take 11 s (``choice_steps``), 18 s
 (``result_best_run``) and 9 to 13 s each (``glue_overlap_<k>``). The join they replace,
 ``glue_overlap`` in one problem, timed out at 600 s in the run before on the same loaded
 machine. Note that ``list_entries`` took 523 s there, and it did time out at 600 s in a
-``.ci/run`` on 8 cores while two layouts and a synthesis shared the machine (8 CPU seconds
-in 601 s of wall time), where it passes in 230 CPU seconds alone. The limit is therefore
+``.ci/run`` on 8 cores while two layouts and a synthesis shared the machine, where it
+passes in 230 CPU seconds alone. The limit is therefore
 1,200 s. It bounds only the wall time of a task, and the depth of every proof is the same.
 
 The ``cover_hole`` task reaches one trace for each of: an eviction, and a placement into a
