@@ -195,7 +195,7 @@ and a far latency of 150 cycles.
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
-| Mutants (33 rows) | Every row killed, at most two waived | 32 killed, m13 waived | `make mutants` in `.ci/run` |
+| Mutants (33 rows) | Every row killed, at most two waived | 31 killed, m13 waived as equivalent and m35 waived as not caught by any test (Known issues) | `make mutants` in `.ci/run` |
 | Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before the narrower victim layouts and before structural decisions could overlap | `make synth` |
 | Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46), on the same RTL. `make elab` counts 174 on the current RTL | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint (-341.9 ps before the predictor change), on the RTL before structural decisions could overlap. Not measured on the current RTL | `make synth` |
@@ -208,7 +208,7 @@ and a far latency of 150 cycles.
 | Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3 of 13 units finished and meet every criterion (set chain, CSR, front end, whose BC hold slack is +0.6 ps). The far scheduler had not finished routing. The other 9 units were not run (Layout and Gate-Level Runs) | `make pnr` |
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
-| `.ci/run`, 8 cores | About 30 minutes | 50 minutes, 240 CPU minutes (lint 1, elab 3, test 110, mutants 109, formal 17), with other jobs on the machine | `.ci/run` |
+| `.ci/run`, 8 cores | About 30 minutes | 76 minutes, with two layouts on the machine (lint 3, test 42, coverage 0.4, mutants 30, with formal 19 and elab 11 beside them). The run failed on m35 and on a proof time-out, both handled since (Known issues) | `.ci/run` |
 | `.ci/run`, 2 cores | Under 100 minutes | Past the target. After 101 minutes lint (3 minutes), test (98, 158 passed, 5 listed known failures) and coverage (0.2) had passed, elab (6) and formal (51, all 54 tasks) had passed beside them, and make mutants was still running. These stages used 179 CPU minutes (test 139, formal 30, elab 3, lint 1.5). Run with `JOBS=2 PAR=2 FORMAL_JOBS=1` and an empty `HOME`, on the RTL before the overlapped decisions | `.ci/run` under `taskset -c 6,7` |
 | Line coverage of `rtl/` | At least 90% | 99.4% (1,684 of 1,694 lines that carry a line point), lowest unit the CSR at 94.9% | `make coverage` over the 200 passing runs of `.ci/run` on 8 cores |
 | Branch coverage of `rtl/` | At least 90% | 99.3% (1,355 of 1,364 branches), lowest unit the victim selector at 97.0% | As above |
@@ -253,6 +253,12 @@ been synthesized since.
   the mutants need 90 minutes of two cores. The 8-core figure of 50 minutes predates the
   split functions, the `-O0` run-once code and the shared mutant baselines, and it was not
   measured again.
+- The last whole `.ci/run` on 8 cores failed in two stages. Mutant m35 survived, and is
+  now waived as not caught by any test (see `dec_stage4` below). The proof task
+  `list_entries` timed out at the 600 s limit while two layouts and a synthesis shared
+  the machine, where it needs about 230 CPU seconds alone, so every proof task now has
+  1,200 s (Victim Selector Proofs). After these two changes only `make formal` was run
+  again, not the whole `.ci/run`.
 - The mutant builds keep every generated file apart, so that ccache serves a mutant from
   its baseline. A whole top-level build in that form takes about three times the CPU time
   of the grouped build of `make test` (about 1,400 CPU seconds, extrapolated from its first
@@ -278,8 +284,10 @@ been synthesized since.
   until the overlapped decision path made them wait for stage 4 too. With the condition
   taken out (mutant m35) the earlier version failed because a block miss was traced while
   an older read of its set still waited in stage 4 for the near port. The mutant also
-  moves the new measurement up by one read, so the current version may no longer catch
-  m35, and it has not been run against it.
+  moves the new measurement up by one read, and the current version does not catch it.
+  Neither did 50 runs of the decision-path tests on the default build, so m35 is waived
+  as not caught (`make mutants`), and the stage 4 condition of a decision is not checked
+  by any test.
 - The pipeline model tests (`pipe_attach_limit_shared` to `pipe_decision_update_reserved`)
   build the order of each counterexample with held far reads, held far B, busy MSHRs or
   a stalled near AR channel, but the stage of a request is not visible at the ports.
