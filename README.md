@@ -193,7 +193,7 @@ and a far latency of 150 cycles.
 | Near row switches per 100 near operations, mixed workload | Lower with batching than without | 43.9 with `NEAR_BATCH` 8, 46.2 with 1 | `make test` (`batching`) |
 | Near row switches per 100 near reads, hits alternating between two rows | At most half the figure with `NEAR_BATCH` 1 | 12.9 with `NEAR_BATCH` 8, 100.0 with 1 | `make test-top` with `COVERAGE=0` (`batching_rows`) |
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
-| Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), 395 s with `FORMAL_JOBS=4` | `make formal` in `.ci/run` |
+| Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), about 10 minutes with `FORMAL_JOBS=3` and the 1,200 s task limit | `make formal` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 31 killed, m13 waived as equivalent and m35 waived as not caught by any test (Known issues) | `make mutants` in `.ci/run` |
 | Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before the narrower victim layouts and before structural decisions could overlap | `make synth` |
