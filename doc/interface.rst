@@ -752,7 +752,7 @@ The evicted set ``E`` is the chosen run, and ``p`` is its placement slot. The ne
 never overlaps two residents. The victim selector is proved to keep slots disjoint and,
 with equal-size residents and every tag valid, to keep the floor(``TAGS``/R) - 1 most
 recent super-blocks under MAX_MIN and the most recent one under LRU_EXPAND, where R is the
-number of residents in a run.
+number of residents in the longest candidate run.
 
 Decision trace
 ==============
@@ -918,7 +918,8 @@ marked marker is written through the acceptance order.
      - ``DBG_CTRL``
      - WO, marker
      - none
-     - [10:0] set, [15:12] way. Reads that tag entry in acceptance order.
+     - [10:0] set, [15:12] way. Reads that tag entry in acceptance order. Set bits from
+       ``SET_W`` up and way bits from log2(``TAGS``) up are ignored.
    * - 0x064
      - ``DBG_STATUS``
      - RO
@@ -1038,7 +1039,8 @@ marked marker is written through the acceptance order.
 .. end generated register table
 
 Any other address, and a write to a read-only register, answers PSLVERR and the write is
-ignored. Counters are 32 bits and wrap. ``HITS`` to ``LINES_UNUSED`` count at decision, in
+ignored. Bits outside the fields of a register are ignored on write and read as 0, and a
+read of a write-only register returns 0. Counters are 32 bits and wrap. ``HITS`` to ``LINES_UNUSED`` count at decision, in
 acceptance order. After the slice drains they equal the counts of a model that replays
 that order. The other counters and ``HOLE_SLOTS`` change when their event happens.
 
@@ -1154,12 +1156,15 @@ an R or B response with RRESP or BRESP bit 1 set (SLVERR or DECERR). Each such e
 increments the counter of its kind. The first error is captured in ``ERR_ADDR`` and
 ``ERR_INFO`` with the address that the failed transfer carried on its port, and
 ``IRQ_STATUS`` bit 1 is set. Clearing that bit also clears ``ERR_INFO``, and the next
-error is then captured. A near write error on a write of upstream data answers SLVERR on
+error is then captured. An error whose R or B handshake comes at most one cycle before the
+cycle in which the clearing write completes is captured, and an earlier one is cleared with
+it. A near write error on a write of upstream data answers SLVERR on
 the B of that write.
 
 The data of an SLVERR beat is zero for an illegal read and carries no meaning for any
-other read. After a near write error or a far write error the contents of that line are
-not defined until a full write to it. A near read error on the read of a held request is
+other read. After a near write error, a far write error, or a near read error on the
+slice's own read of a line (the read-out of a write-back, or the read of a relocation or a
+shift), the contents of that line are not defined until a full write to it. A near read error on the read of a held request is
 answered to that request with SLVERR. No error stops the slice or leaves a request
 unanswered. In runs with injected memory errors, a testbench compares responses, data of
 OKAY responses and the invariants, and it compares the tag dump only in runs without
@@ -1172,11 +1177,12 @@ A far read error fails one line of the super-block that the read was filling. Th
 stays failed from the decision of the miss that issued the read until the repair step of
 that miss. A failure is kept by line address. If another decision evicts the super-block
 before its repair step, a hit on the failed line of a new residency that is decided
-before the repair is still answered SLVERR, and a miss on that line is served normally.
+before the repair is still answered SLVERR, and a miss on that line, a partial write
+included, is served normally. Both hold whenever the failing read returns.
 
-* A request to a failed line that is decided after the miss, before the repair step and
-  before any full write to that line decided after the miss is answered SLVERR. A read
-  gets SLVERR on R. A partial write gets SLVERR on B and changes no data, and it still
+* A request to a failed line, other than the miss of a new residency, that is decided
+  after the miss, before the repair step and before any full write to that line decided
+  after the miss is answered SLVERR. A read gets SLVERR on R. A partial write gets SLVERR on B and changes no data, and it still
   makes the line DIRTY in the tag state.
 * A full write to a failed line, or to a line whose far read is still pending, replaces
   the fill data and is answered OKAY even when that far read fails. From that write on,
@@ -1190,8 +1196,8 @@ before the repair is still answered SLVERR, and a miss on that line is served no
   also when the failing far read is still outstanding at the eviction.
 * A later miss can fetch a failed line again, in a new residency of the super-block,
   before the repair step. When that far read succeeds, the slot holds defined data. The
-  line stays failed by address, so a hit on it is still answered SLVERR and a partial
-  write to it gets SLVERR and changes no data. If the line is dirty when that residency is
+  line stays failed by address, so a later hit on it is still answered SLVERR and a later
+  partial write to it gets SLVERR and changes no data. If the line is dirty when that residency is
   evicted, by the repair step or by any other decision, it is written back with the data
   of that fetch like any other dirty line.
 * A partial write is acknowledged only once the line it merges into is in the slice, so
