@@ -8,6 +8,7 @@ export TABLE=${TABLE:-dv/mutants/mutants.tsv}
 waivers=${WAIVERS:-dv/mutants/waivers.tsv}
 jobs=${JOBS:-2}
 wall=${MUTANT_TIMEOUT:-600}
+proof_wall=${PROOF_TIMEOUT:-1800}
 
 # Find the row's line, which must hold the old text exactly at its number. A row whose line
 # has moved fails until the table is re-pointed, because a nearby line with the same text
@@ -56,6 +57,8 @@ test_setup() {
       files=$1/files.f top=tb args="" source=$1/tb.sv ;;
     dv/tb | "dv/tb "*)
       files=dv/tb/tb.f top=tb_top args=${1#dv/tb} source=dv/tb/tb_top.sv ;;
+    dv/mutants/eqy/*.eqy)
+      return 0 ;;
     *) return 1 ;;
   esac
   clock=$(grep -oP '#\d+\s+\K\w+(?=\s*=\s*[!~])' "$source" | head -n 1)
@@ -65,6 +68,7 @@ test_setup() {
 config_of() {
   case $1 in
     "dv/tb "*) echo dv/tb ;;
+    dv/mutants/eqy/*) echo proof ;;
     *) echo "$1" ;;
   esac
 }
@@ -120,6 +124,33 @@ run_copy() {
   return $status
 }
 
+# Prove the row's copy equivalent to rtl/ with its eqy script. The script reads the design
+# from gold/ (a link to rtl/) and the mutated copy from rtl/, so it must name the row's
+# file under both.
+prove_copy() {
+  local dir=$1 script=$2 start=$SECONDS rc
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  ln -s "$root/rtl" "$dir/gold"
+  apply_fault "$dir" || return 2
+  if ! grep -q "gold/${mutated#rtl/}" "$script" || ! grep -q "rtl/${mutated#rtl/}" "$script"; then
+    echo "proof error: $script does not read $mutated from gold/ and rtl/" > "$dir/proof.log"
+    return 3
+  fi
+  if ! command -v eqy > /dev/null; then
+    echo "proof error: eqy not found" > "$dir/proof.log"
+    return 3
+  fi
+  (cd "$dir" && timeout "$proof_wall" eqy -f -j "${PROOF_JOBS:-1}" -d proof "$root/$script" \
+    < /dev/null > proof.log 2>&1)
+  rc=$?
+  run_seconds=$((SECONDS - start))
+  [ $rc -eq 124 ] && return 124
+  [ $rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$dir/proof.log" && return 0
+  return 4
+}
+
 passed_log() {
   grep -qE '^[A-Za-z]*:? ?[0-9]+ passed, 0 failed' "$1"
 }
@@ -170,7 +201,16 @@ if [ "${1:-}" = "--row" ]; then
   run_seconds=0
   status=""
   base=$(cat "$(base_dir "$test")/result" 2> /dev/null || echo "no result")
-  if [[ "$base" != pass* ]]; then
+  if [ "$(config_of "$test")" = proof ]; then
+    prove_copy "$dir" "$test"
+    case $? in
+      0) status="proved (eqy)" ;;
+      2) status="line gone" ;;
+      3) status="proof error (see $dir/proof.log)" ;;
+      124) status="proof time-out after ${proof_wall} s (not a proof)" ;;
+      *) status="not proved: $(grep -oE 'DONE \([A-Z]+' "$dir/proof.log" | tail -n 1 | sed 's/DONE (//' || true) (see $dir/proof.log)" ;;
+    esac
+  elif [[ "$base" != pass* ]]; then
     status="not run: its test fails without the fault"
   else
     build_copy "$dir" "$test"
@@ -254,26 +294,32 @@ schedule=$work/schedule.mk
   echo "all:"
   while read -r test; do
     config_of "$test"
-  done < "$work/tests" | sort -u | awk '$0 == "dv/tb" { print; next } { rest = rest $0 "\n" } END { printf "%s", rest }' |
+  done < "$work/tests" | sort -u | awk '$0 == "proof" { next } $0 == "dv/tb" { print; next } { rest = rest $0 "\n" } END { printf "%s", rest }' |
     while read -r config; do
       printf 'all: base_%s\nbase_%s:\n\t+@bash %s --base %q\n' \
         "$(slug "$config")" "$(slug "$config")" "$0" "$config"
     done
   while read -r id config; do
-    printf 'all: row_%s\nrow_%s: base_%s\n\t+@bash %s --row %s\n' "$id" "$id" "$config" "$0" "$id"
+    if [ "$config" = proof ]; then
+      printf 'all: row_%s\nrow_%s:\n\t+@bash %s --row %s\n' "$id" "$id" "$0" "$id"
+    else
+      printf 'all: row_%s\nrow_%s: base_%s\n\t+@bash %s --row %s\n' "$id" "$id" "$config" "$0" "$id"
+    fi
   done < "$work/queue"
 } > "$schedule"
 
-echo "mutants: $(wc -l <<< "$rows") rows on $(cut -d ' ' -f 2 "$work/queue" | sort -u | wc -l) builds, $jobs jobs"
+echo "mutants: $(wc -l <<< "$rows") rows on $(cut -d ' ' -f 2 "$work/queue" | grep -v '^proof$' | sort -u | wc -l) builds and $(cut -d ' ' -f 2 "$work/queue" | grep -c '^proof$') proofs, $jobs jobs"
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -k -s -f "$schedule" -j "$jobs" all
 
 # Count the outcomes
-killed=0 failed=0 waived=0
+killed=0 proved=0 failed=0 waived=0
 for id in $(cut -d ' ' -f 1 "$work/queue"); do
   status=$(cat "$work/$id/result" 2> /dev/null || echo "no result")
   reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$waivers" 2> /dev/null)
   if [[ "$status" == killed* ]]; then
     killed=$((killed + 1))
+  elif [[ "$status" == proved* ]]; then
+    proved=$((proved + 1))
   elif [ "$status" = "survived" ] && [ -n "$reason" ]; then
     echo "$id  survived, waived: $reason"
     waived=$((waived + 1))
@@ -283,6 +329,6 @@ for id in $(cut -d ' ' -f 1 "$work/queue"); do
   fi
 done
 failed=$((failed + moved))
-echo "mutants: $killed killed, $failed not killed, $waived waived, $not_run not run"
-echo "$killed passed, $failed failed"
+echo "mutants: $killed killed, $proved proved, $waived waived, $failed failed, $not_run not run"
+echo "$((killed + proved)) passed, $failed failed"
 [ "$failed" -eq 0 ]
