@@ -28,6 +28,7 @@ module plc_hold_queue
     output logic                    release_o,
     output logic       [MSHR_W-1:0] release_mshr_o,
     output cam_query_t              check_o,
+    output logic                    check_demand_o,
     input  logic                    check_failed_i,
     output logic                    full_release_o,
     output logic                    near_valid_o,
@@ -44,6 +45,7 @@ module plc_hold_queue
   cam_query_t [HOLD_ENTRIES-1:0] line_q;
   logic [HOLD_ENTRIES-1:0] failed_q;
   logic [HOLD_ENTRIES-1:0] full_q;
+  logic [HOLD_ENTRIES-1:0] demand_q;
   logic [HOLD_ENTRIES-1:0] rel_q;
   logic [HOLD_ENTRIES-1:0] nb_q;
   logic [HOLD_ENTRIES-1:0] placed_q;
@@ -70,6 +72,7 @@ module plc_hold_queue
       failed_q[free_idx] <= hold_req_i.failed;
       full_q[free_idx]   <= hold_req_i.full;
       rel_q[free_idx]    <= hold_req_i.rel;
+      demand_q[free_idx] <= hold_req_i.demand;
     end
   end
 
@@ -149,6 +152,7 @@ module plc_hold_queue
   cam_query_t out_line_q;
   logic out_failed_q;
   logic out_full_q;
+  logic out_demand_q;
   logic out_error;
   logic out_fire;
   logic load;
@@ -206,6 +210,7 @@ module plc_hold_queue
       out_line_q   <= line_q[pick_idx];
       out_failed_q <= failed_q[pick_idx];
       out_full_q   <= full_q[pick_idx];
+      out_demand_q <= demand_q[pick_idx];
     end
   end
 
@@ -216,6 +221,7 @@ module plc_hold_queue
   assign release_o = out_fire;
   assign release_mshr_o = out_mshr_q;
   assign check_o = out_line_q;
+  assign check_demand_o = out_demand_q;
   assign full_release_o = out_fire && out_full_q;
 
   // Check handshakes and picks
@@ -223,6 +229,7 @@ module plc_hold_queue
   `PLC_ASSERT(a_hold_stable, hold_valid_i && !hold_ready_o ##1 hold_valid_i |-> $stable(hold_req_i))
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> near_valid_o && $stable(near_req_o))
   `PLC_ASSERT(a_full_is_write, out_valid_q && out_full_q |-> near_req_o.write)
+  `PLC_ASSERT(a_demand_unfailed, insert_o && hold_req_i.demand |-> !hold_req_i.failed)
   `PLC_ASSERT(a_one_pick, $onehot0(pick))
   `PLC_ASSERT(a_rel_placed, load && rel_q[pick_idx] |-> start_known_q[mshr_q[pick_idx]])
   `PLC_ASSERT(a_pick_if_eligible, |eligible |-> |pick)

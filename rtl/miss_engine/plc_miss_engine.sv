@@ -32,6 +32,7 @@ module plc_miss_engine
     input  logic                           hold_release_i,
     input  logic          [    MSHR_W-1:0] hold_release_mshr_i,
     input  cam_query_t                     hold_check_i,
+    input  logic                           hold_check_demand_i,
     output logic                           hold_check_failed_o,
     input  logic                           hold_full_release_i,
     input  cam_query_t                     s4_query_i,
@@ -192,6 +193,7 @@ module plc_miss_engine
       .full_i           (full_i),
       .rel_mshr_i       (hold_release_mshr_i),
       .rel_i            (hold_check_i),
+      .rel_demand_i     (hold_check_demand_i),
       .rel_failed_o     (hold_check_failed_o),
       .rel_full_i       (hold_full_release_i),
       .retire_i         (retire),
@@ -466,9 +468,17 @@ module plc_miss_engine
   assign chain_mshr_done_o = chain_done;
 
   // Check interfaces
+  // A released demanded request names a line that its miss fetches, unless it is a full write.
+  logic demand_fetched;
+
+  assign demand_fetched = {op_q[hold_release_mshr_i].tag, op_q[hold_release_mshr_i].set} ==
+      hold_check_i.sb && op_q[hold_release_mshr_i].fetch[hold_check_i.line];
+
   `PLC_ASSERT(a_alloc_stable, mshr_valid_i && !mshr_ready_o |=> mshr_valid_i && $stable
                               (mshr_alloc_i))
   `PLC_ASSERT(a_release_held, hold_release_i |-> held_q[hold_release_mshr_i] != '0)
+  `PLC_ASSERT(a_demand_fetched,
+              hold_release_i && hold_check_demand_i && !hold_full_release_i |-> demand_fetched)
   // The hold queue's output register holds one request beyond its pool
   `PLC_ASSERT(a_held_range,
               hold_insert_i |-> held_q[hold_insert_mshr_i] <= (HOLD_IDX_W + 1)'(HOLD_ENTRIES))

@@ -33,6 +33,7 @@ module plc_mshr_fail
     // release-time check of a held request
     input  logic        [   MSHR_W-1:0]            rel_mshr_i,
     input  cam_query_t                             rel_i,
+    input  logic                                   rel_demand_i,
     output logic                                   rel_failed_o,
     input  logic                                   rel_full_i,
     // retirement into a record
@@ -67,6 +68,11 @@ module plc_mshr_fail
   line_vec_t [MSHRS-1:0] dfail_q;
   line_vec_t [MSHRS-1:0] full_q;
   logic [MSHRS-1:0] failed_q;
+
+  // Lines whose own far read failed. The demanded request of a miss is answered from this
+  // alone, because a failure passed on from an older miss of the line hit an evicted
+  // residency, and this miss fetches the line again.
+  line_vec_t [MSHRS-1:0] own_fail_q;
 
   // Write-back drops. A failed line is dropped from evictions until a full write or a later
   // miss that fetches the line again gives it defined data. A refetched line still answers
@@ -127,9 +133,27 @@ module plc_mshr_fail
   // Check a released request against the MSHR that held it
   always_comb begin
     rel_failed_o = 1'b0;
-    if (own_sb[rel_mshr_i] == rel_i.sb) rel_failed_o = fail_q[rel_mshr_i][rel_i.line];
+    if (rel_demand_i) rel_failed_o = own_fail_q[rel_mshr_i][rel_i.line];
+    else if (own_sb[rel_mshr_i] == rel_i.sb) rel_failed_o = fail_q[rel_mshr_i][rel_i.line];
     else if (nb_valid[rel_mshr_i] && nb_sb[rel_mshr_i] == rel_i.sb)
       rel_failed_o = nb_fail_q[rel_mshr_i][rel_i.line];
+  end
+
+  // Find the MSHRs whose failure of a released full write's line outlives the write
+  // A full write ends only the failures of misses decided before it. An MSHR younger than
+  // the one that held the write and fetching its line was allocated after the write, so its
+  // own failure stays, in itself and in every younger MSHR it was passed to.
+  logic [MSHRS-1:0] rel_later_fail;
+  logic [MSHRS-1:0] rel_keep;
+
+  always_comb begin
+    for (int f = 0; f < MSHRS; f++) begin
+      rel_later_fail[f] = live_i[f] && older_i[f][rel_mshr_i] && own_sb[f] == rel_i.sb &&
+          own_fail_q[f][rel_i.line];
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      rel_keep[m] = rel_later_fail[m] || (rel_later_fail & older_i[m]) != '0;
+    end
   end
 
   assign block_o = failed_q & rec_valid_q;
@@ -239,6 +263,7 @@ module plc_mshr_fail
       dfail_q <= '0;
       full_q <= '0;
       failed_q <= '0;
+      own_fail_q <= '0;
       wfail_q <= '0;
       fresh_q <= '0;
       evicted_q <= '0;
@@ -274,6 +299,17 @@ module plc_mshr_fail
           wfail_d = wfail_d & ~alloc_op_i.fetch;
         end
 
+        // End the failures that a released full write replaces for requests held after it
+        // A failure arriving in the same cycle comes from a miss decided after the write, so
+        // it is marked after the clear.
+        hit_own = own_sb[m] == rel_i.sb;
+        hit_nb  = nb_valid[m] && nb_sb[m] == rel_i.sb;
+        if (rel_full_i && live_i[m] && (MSHR_W'(m) == rel_mshr_i || older_i[m][rel_mshr_i]) &&
+            !rel_keep[m]) begin
+          if (hit_own) fail_d[rel_i.line] = 1'b0;
+          if (hit_nb) nb_fail_d[rel_i.line] = 1'b0;
+        end
+
         // Mark the failed line here and in younger operations that move it
         if (fill_err_i && live_i[m] && (MSHR_W'(m) == fill_mshr_i || older_i[m][fill_mshr_i])) begin
           if (own_sb[m] == own_sb[fill_mshr_i]) fail_d = fail_d | fill_bit;
@@ -291,21 +327,16 @@ module plc_mshr_fail
           wfail_d = wfail_d & ~full_bit;
         end
 
-        // A released full write ends it for requests held after it
-        hit_own = own_sb[m] == rel_i.sb;
-        hit_nb  = nb_valid[m] && nb_sb[m] == rel_i.sb;
-        if (rel_full_i && live_i[m] && (MSHR_W'(m) == rel_mshr_i || older_i[m][rel_mshr_i])) begin
-          if (hit_own) fail_d[rel_i.line] = 1'b0;
-          if (hit_nb) nb_fail_d[rel_i.line] = 1'b0;
-        end
-
         fail_q[m] <= fail_d;
         nb_fail_q[m] <= nb_fail_d;
         dfail_q[m] <= dfail_d;
         full_q[m] <= full_d;
         wfail_q[m] <= wfail_d;
         fresh_q[m] <= fresh_d;
-        if (fill_err_i && MSHR_W'(m) == fill_mshr_i) failed_q[m] <= 1'b1;
+        if (fill_err_i && MSHR_W'(m) == fill_mshr_i) begin
+          failed_q[m]   <= 1'b1;
+          own_fail_q[m] <= own_fail_q[m] | fill_bit;
+        end
 
         // Snapshot the defined lines at the first eviction
         if (evict_now[m]) begin
@@ -341,6 +372,7 @@ module plc_mshr_fail
           dfail_q[m] <= '0;
           full_q[m] <= '0;
           failed_q[m] <= 1'b0;
+          own_fail_q[m] <= '0;
           wfail_q[m] <= '0;
           fresh_q[m] <= '0;
           evicted_q[m] <= 1'b0;
@@ -353,18 +385,30 @@ module plc_mshr_fail
 
   // Check records and errors
   logic drops_failed;
+  logic own_fetched;
 
   always_comb begin
     drops_failed = 1'b1;
+    own_fetched  = 1'b1;
     for (int m = 0; m < MSHRS; m++) begin
       if ((wfail_q[m] & ~dfail_q[m]) != '0) drops_failed = 1'b0;
       if ((rec_wfail_q[m] & ~rec_dfail_q[m]) != '0) drops_failed = 1'b0;
+      if (live_i[m] && (own_fail_q[m] & ~op_i[m].fetch) != '0) own_fetched = 1'b0;
     end
   end
 
   `PLC_ASSERT(a_fill_err_live, fill_err_i |-> live_i[fill_mshr_i])
   `PLC_ASSERT(a_record_free, (retire_i & failed_q & rec_valid_q) == '0)
   `PLC_ASSERT(a_drop_failed, drops_failed)
+  `PLC_ASSERT(a_own_fail_fetched, own_fetched)
+  // A full write leaves the hold queue only after the older reads of its line have returned
+  logic older_fill_err;
+
+  assign older_fill_err = fill_err_i && fill_line_i == rel_i.line &&
+      own_sb[fill_mshr_i] == rel_i.sb &&
+      (fill_mshr_i == rel_mshr_i || older_i[rel_mshr_i][fill_mshr_i]);
+
+  `PLC_ASSERT(a_rel_after_older_fill, !(rel_full_i && older_fill_err))
   `PLC_ASSERT(a_done_sent,
               repair_done_i |-> rec_valid_q[repair_done_idx_i] && rec_sent_q[repair_done_idx_i])
 

@@ -185,6 +185,8 @@ package plc_pkg;
     logic full;
     logic failed;
     logic rel;
+    // Demanded request of the miss that allocated the MSHR
+    logic demand;
   } hold_req_t;
 
   // Hazard CAM lookup

@@ -57,11 +57,29 @@ module plc_attach
   // Super-block and fetched lines of each MSHR
   logic [MSHRS-1:0][SB_ADDR_W-1:0] own_sb_q;
   line_vec_t [MSHRS-1:0] fetch_q;
+  line_vec_t [MSHRS-1:0] shadow_q;
+
+  // Find the lines that an older live MSHR of the super-block also fetches
+  // Such a line was fetched for an evicted residency, and that far read can still fail. A
+  // later read of the line must take that failure, and the older read may return after this
+  // one, so only the demanded request of the new MSHR is answered from its own fill.
+  logic [SB_ADDR_W-1:0] alloc_sb;
+  line_vec_t older_fetch;
+
+  assign alloc_sb = {alloc_op_i.tag, alloc_op_i.set};
+
+  always_comb begin
+    older_fetch = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (busy_i[m] && own_sb_q[m] == alloc_sb) older_fetch |= fetch_q[m];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      own_sb_q[alloc_idx_i] <= {alloc_op_i.tag, alloc_op_i.set};
+      own_sb_q[alloc_idx_i] <= alloc_sb;
       fetch_q[alloc_idx_i]  <= alloc_op_i.fetch;
+      shadow_q[alloc_idx_i] <= alloc_op_i.fetch & older_fetch;
     end
   end
 
@@ -80,6 +98,7 @@ module plc_attach
   logic fetched;
   logic arrived;
   logic write_seen;
+  logic shadowed;
   logic attach;
   logic take;
   logic attach_take;
@@ -93,10 +112,11 @@ module plc_attach
   assign arrived = !fresh &&
       (arrived_q[mshr][line] || (fill_valid_i && fill_i.mshr == mshr && fill_i.line == line));
   assign write_seen = !fresh && write_seen_q[mshr][line];
+  assign shadowed = !fresh && shadow_q[mshr][line];
 
   assign attach = (fresh || busy_i[mshr]) && !hold_req_i.req.write &&
       hold_req_i.req.buffer == NBUF_RBUF && !hold_req_i.failed && own_line && fetched &&
-      !arrived && !write_seen;
+      !arrived && !write_seen && (hold_req_i.demand || !shadowed);
 
   assign hold_ready_o = pass_ready_i;
   assign pass_valid_o = hold_valid_i && !attach;
@@ -409,5 +429,6 @@ module plc_attach
   `PLC_ASSERT(a_serve_error, serve && !(snoop && opening) |-> serve_error == error_q[serve_idx])
   `PLC_ASSERT(a_frb_read, frb_rd_en_o == (serve && !serve_error && !snoop))
   `PLC_ASSERT(a_attach_rbuf, attach_take |-> 32'(hold_req_i.req.index) < RBUF_ENTRIES)
+  `PLC_ASSERT(a_fresh_demand, hold_valid_i && fresh |-> hold_req_i.demand)
 
 endmodule

@@ -963,6 +963,7 @@ module plc_tag_pipe
         hold_req_o = dec_hold;
         hold_req_o.mshr = mshr_alloc_idx_i;
       end
+      hold_req_o.demand = 1'b1;
     end
   end
 
@@ -991,6 +992,7 @@ module plc_tag_pipe
       s4_req_q.full   <= s3_req_q.kind == REQ_WRITE && s3_req_q.full;
       s4_req_q.failed <= cam_result_i.failed;
       s4_req_q.rel    <= s3_attach_q && !start_known[s3_place];
+      s4_req_q.demand <= 1'b0;
     end
   end
 

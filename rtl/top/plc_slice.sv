@@ -284,6 +284,7 @@ module plc_slice
   logic full_valid;
   cam_query_t full_line;
   cam_query_t hold_check;
+  logic hold_check_demand;
   logic hold_check_failed;
   logic hold_full_release;
   logic held_fail_valid;
@@ -540,6 +541,7 @@ module plc_slice
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
       .hold_check_i       (hold_check),
+      .hold_check_demand_i(hold_check_demand),
       .hold_check_failed_o(hold_check_failed),
       .hold_full_release_i(hold_full_release),
       .s4_query_i         (s4_query),
@@ -657,6 +659,7 @@ module plc_slice
       .release_o     (hold_release),
       .release_mshr_o(hold_release_mshr),
       .check_o       (hold_check),
+      .check_demand_o(hold_check_demand),
       .check_failed_i(hold_check_failed),
       .full_release_o(hold_full_release),
       .near_valid_o  (held_valid),

@@ -94,6 +94,7 @@ module tb;
   bit live[MSHRS];
   logic [SB_ADDR_W-1:0] own_sb[MSHRS];
   line_vec_t fetch[MSHRS];
+  line_vec_t shadow[MSHRS];
   line_vec_t arrived[MSHRS];
   line_vec_t write_seen[MSHRS];
   int unsigned attached[MSHRS][SB_LINES][$];
@@ -118,6 +119,8 @@ module tb;
   int unsigned n_blocked = 0;
   int unsigned n_snooped = 0;
   int unsigned n_frb_reads = 0;
+  int unsigned n_shadowed = 0;
+  int unsigned n_shadow_demand = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -147,7 +150,8 @@ module tb;
   endfunction
 
   // Independent attach rule: a read of a line that its MSHR fetches, before the data and
-  // before any write on that line
+  // before any write on that line. Only the demanded request attaches to a line that an older
+  // live MSHR of the super-block also fetches.
   function automatic bit expect_attach(input hold_req_t req, input bit fresh, input mshr_alloc_t op,
                                        input bit fill_now, input far_fill_t fill_cur);
     int unsigned m;
@@ -157,7 +161,18 @@ module tb;
     if (!live[m] || own_sb[m] != req.sb || !fetch[m][req.line]) return 1'b0;
     if (arrived[m][req.line] || write_seen[m][req.line]) return 1'b0;
     if (fill_now && fill_cur.mshr == req.mshr && fill_cur.line == req.line) return 1'b0;
+    if (shadow[m][req.line] && !req.demand) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // Lines of a new operation that a live MSHR of its super-block also fetches
+  function automatic line_vec_t shadow_of(input mshr_alloc_t op);
+    line_vec_t lines;
+    lines = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      if (live[m] && own_sb[m] == {op.tag, op.set}) lines |= fetch[m];
+    end
+    return lines & op.fetch;
   endfunction
 
   initial begin
@@ -184,6 +199,7 @@ module tb;
       arrived[m] = '0;
       write_seen[m] = '0;
       fetch[m] = '0;
+      shadow[m] = '0;
       own_sb[m] = '0;
     end
     repeat (3) @(posedge clk);
@@ -259,6 +275,12 @@ module tb;
           alloc_op.kind = OP_FILL;
           alloc_op.tag = TAG_W'($urandom);
           alloc_op.set = SET_W'($urandom_range(3));
+          // Fetch the super-block of a live MSHR again now and then
+          begin
+            int unsigned k;
+            k = $urandom_range(MSHRS - 1);
+            if (live[k] && $urandom_range(99) < 30) {alloc_op.tag, alloc_op.set} = own_sb[k];
+          end
           alloc_op.line = LINE_W'($urandom);
           alloc_op.fetch = line_vec_t'(64'hFFFF) << (8 * $urandom_range(3));
           alloc_op.fetch[alloc_op.line] = 1'b1;
@@ -287,7 +309,9 @@ module tb;
         hold_req.req.buffer = hold_req.req.write ? NBUF_WDB : NBUF_RBUF;
         hold_req.req.index = hold_req.req.write ? BUF_IDX_W'($urandom_range(WDB_ENTRIES - 1)) :
             BUF_IDX_W'(rbuf);
-        hold_req.failed = $urandom_range(99) < 3;
+        // A placement hands its demanded request after its allocation cycle
+        hold_req.demand = fresh || $urandom_range(99) < 5;
+        hold_req.failed = !hold_req.demand && $urandom_range(99) < 3;
         hold_req.full = hold_req.req.write && $urandom_range(99) < 30;
         // Only the demanded request of a decision names the MSHR allocated with it
         hold_valid = (hold_req.req.write || rbuf >= 0) && (fresh || !alloc || m != 32'(alloc_idx));
@@ -377,11 +401,17 @@ module tb;
         if (frb_used[f] && !frb_near_due[f] && !frb_pinned[f]) frb_used[f] = 1'b0;
       end
       if (alloc) begin
+        shadow[alloc_idx] = shadow_of(alloc_op);
         live[alloc_idx] = 1'b1;
         own_sb[alloc_idx] = {alloc_op.tag, alloc_op.set};
         fetch[alloc_idx] = alloc_op.fetch;
         arrived[alloc_idx] = '0;
         write_seen[alloc_idx] = '0;
+      end
+      if (hold_valid && hold_ready && !fresh && !hold_req.req.write && live[hold_req.mshr] &&
+          shadow[hold_req.mshr][hold_req.line] && own_sb[hold_req.mshr] == hold_req.sb) begin
+        if (hold_req.demand) n_shadow_demand += 32'(expected);
+        else n_shadowed++;
       end
       if (hold_valid && hold_ready) begin
         if (expected) begin
@@ -437,6 +467,10 @@ module tb;
     check(n_slverr > 50, $sformatf("only %0d SLVERR answers", n_slverr));
     check(n_snooped > 500, $sformatf("only %0d copies took the near fill read", n_snooped));
     check(n_frb_reads > 500, $sformatf("only %0d copies read the FRB", n_frb_reads));
+    check(n_shadowed > 50, $sformatf(
+          "only %0d reads passed on for a line an older MSHR fetches", n_shadowed));
+    check(n_shadow_demand > 5, $sformatf(
+          "only %0d demanded reads attached to a line an older MSHR fetches", n_shadow_demand));
     check(n_blocked > 100, $sformatf("a copy met a busy response buffer only %0d times", n_blocked
           ));
 

@@ -31,6 +31,7 @@ module tb;
   near_req_t near_req;
   logic near_ready;
   cam_query_t check_line;
+  logic check_demand;
   logic check_failed;
   logic full_release;
   logic fail_valid;
@@ -40,6 +41,7 @@ module tb;
   localparam int unsigned SEQS = 1 << (SET_W + SLOT_W);
   bit failed_of[SEQS];
   bit full_of[SEQS];
+  bit demand_of[SEQS];
   bit late_of[SEQS];
   bit [LINE_W-1:0] line_of[SEQS];
   bit nb_of[SEQS];
@@ -78,6 +80,7 @@ module tb;
       .release_o     (release_pulse),
       .release_mshr_o(release_mshr),
       .check_o       (check_line),
+      .check_demand_o(check_demand),
       .check_failed_i(check_failed),
       .full_release_o(full_release),
       .near_valid_o  (near_valid),
@@ -139,10 +142,12 @@ module tb;
     hold_req.req.index = BUF_IDX_W'($urandom);
     hold_req.sb = SB_ADDR_W'($urandom);
     hold_req.line = LINE_W'($urandom_range(LINE_POOL - 1));
-    hold_req.failed = $urandom_range(99) < 10;
+    hold_req.demand = $urandom_range(99) < 20;
+    hold_req.failed = !hold_req.demand && $urandom_range(99) < 10;
     hold_req.full = hold_req.req.write && $urandom_range(99) < 20;
     failed_of[seq] = hold_req.failed;
     full_of[seq] = hold_req.full;
+    demand_of[seq] = hold_req.demand;
     late_of[seq] = $urandom_range(99) < 10;
     line_of[seq] = hold_req.line;
     nb_of[seq] = $urandom_range(99) < 30;
@@ -214,6 +219,7 @@ module tb;
     hold_req.line = LINE_W'(line);
     failed_of[seq] = 1'b0;
     full_of[seq] = 1'b0;
+    demand_of[seq] = 1'b0;
     late_of[seq] = 1'b0;
     line_of[seq] = LINE_W'(line);
     nb_of[seq] = nb;
@@ -317,7 +323,9 @@ module tb;
     near_ready = 1'b1;
 
     // Hold two offsets and one absolute slot on MSHR 6, and one offset on MSHR 7
+    // Clear the late failures that the random phase left on the sequence numbers of the set.
     foreach (placed[m]) placed[m] = '0;
+    for (int unsigned slot = 0; slot < (1 << SLOT_W); slot++) late_of[(SET<<SLOT_W)|slot] = 1'b0;
     for (int i = 0; i < 4; i++) begin
       @(negedge clk);
       hold_req = '0;
@@ -496,6 +504,8 @@ module tb;
             $sformatf("SLVERR answer of request %0d names the wrong buffer entry", seq));
         check(check_line.line == line_of[seq], $sformatf(
               "request %0d checked on the wrong line", seq));
+        check(check_demand == demand_of[seq], $sformatf(
+              "request %0d checked with demand flag %0d", seq, check_demand));
       end
       check(full_release == (release_pulse && full_of[seq_of(near_req)]),
             "full_release_o does not match the released full write");

@@ -127,6 +127,7 @@ module tb;
       .hold_release_i     (hold_release),
       .hold_release_mshr_i(hold_release_mshr),
       .hold_check_i       (hold_check),
+      .hold_check_demand_i(1'b0),
       .hold_check_failed_o(hold_check_failed),
       .hold_full_release_i(1'b0),
       .s4_query_i         (s4_query),
