@@ -6,6 +6,8 @@ class tb_mem_read;
   bit [47:0] addr;
   longint due;
   bit failed;
+  longint issue_cycle;
+  longint done_cycle = -1;
 
 endclass
 
@@ -74,6 +76,11 @@ class tb_mem_model;
 
   // Hold every write response back while set
   bit hold_writes;
+
+  // Latencies of the next reads of a line, one taken by each read, and the reads of those
+  // lines kept with their issue and R cycles
+  int planned_latency[longint][$];
+  tb_mem_read planned_reads[longint][$];
 
   // Give an armed read fault only to the oldest outstanding read of its line, so that the
   // fault follows issue order when two reads of one line are outstanding
@@ -148,6 +155,8 @@ class tb_mem_model;
     faults.delete();
     injected.delete();
     held_lines.delete();
+    planned_latency.delete();
+    planned_reads.delete();
     hold_writes  = 1'b0;
     read_errors  = 0;
     write_errors = 0;
@@ -196,6 +205,31 @@ class tb_mem_model;
 
   function void release_all();
     held_lines.delete();
+  endfunction
+
+  // Give the next reads of one line their own latencies, without jitter, and keep them
+  function void plan_reads(bit [47:0] addr, int latencies[$]);
+    longint line_addr;
+    line_addr = longint'(addr) >> 6;
+    if (!planned_reads.exists(line_addr)) begin
+      planned_latency[line_addr] = '{};
+      planned_reads[line_addr] = '{};
+    end
+    foreach (latencies[i]) planned_latency[line_addr].push_back(latencies[i]);
+  endfunction
+
+  // Reads of a planned line so far, in issue order
+  function int planned_count(bit [47:0] addr);
+    longint line_addr;
+    line_addr = longint'(addr) >> 6;
+    return planned_reads.exists(line_addr) ? planned_reads[line_addr].size() : 0;
+  endfunction
+
+  function tb_mem_read planned_read(bit [47:0] addr, int index);
+    longint line_addr;
+    line_addr = longint'(addr) >> 6;
+    if (!planned_reads.exists(line_addr) || index >= planned_reads[line_addr].size()) return null;
+    return planned_reads[line_addr][index];
   endfunction
 
   // Reads issued and waiting on a hold
@@ -406,6 +440,7 @@ class tb_mem_model;
   function void sample (longint cycle);
     tb_mem_read  read;
     tb_mem_write write;
+    longint line_addr;
 
     // Read address
     if (vif.arvalid) ar_busy_cycles++;
@@ -421,6 +456,13 @@ class tb_mem_model;
       read.id = vif.arid;
       read.addr = vif.araddr;
       read.due = cycle + longint'(read_latency) + longint'(rng.range(0, read_jitter));
+      read.issue_cycle = cycle;
+      line_addr = longint'(read.addr) >> 6;
+      if (planned_reads.exists(line_addr)) begin
+        if (planned_latency[line_addr].size() != 0)
+          read.due = cycle + longint'(planned_latency[line_addr].pop_front());
+        planned_reads[line_addr].push_back(read);
+      end
       reads.push_back(read);
       ar_count++;
       if (first_ar_cycle < 0) first_ar_cycle = cycle;
@@ -437,6 +479,7 @@ class tb_mem_model;
       read_id_busy.delete(int'(r_current.id));
       count_line(line_reads, (longint'(r_current.addr) >> 6), -1);
       if (r_current.failed) log_error(1'b1, r_current.addr, cycle, null);
+      r_current.done_cycle = cycle;
       r_current = null;
       r_count++;
       window_r_count++;

@@ -27,6 +27,8 @@ class tb_entry;
   bit done;
   longint accept_cycle;
   longint done_cycle;
+  bit [1:0] resp;
+  bit [511:0] rdata;
 
 endclass
 
@@ -442,6 +444,8 @@ class tb_scoreboard;
           ));
     end
     if (entry.kind == ENTRY_READ || entry.beats == int'(entry.len) + 1 || up.rlast) begin
+      entry.resp = up.rresp;
+      entry.rdata = up.rdata;
       entry.done = 1'b1;
       entry.done_cycle = cycle;
       void'(read_ids[id].pop_front());
@@ -474,6 +478,7 @@ class tb_scoreboard;
             entry.beats
             ));
     end
+    entry.resp = up.bresp;
     entry.done = 1'b1;
     entry.done_cycle = cycle;
     void'(write_ids[id].pop_front());

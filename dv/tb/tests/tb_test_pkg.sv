@@ -21,6 +21,7 @@ package tb_test_pkg;
   `include "tb_tests_inflight.svh"
   `include "tb_tests_pipe.svh"
   `include "tb_tests_attach.svh"
+  `include "tb_tests_refetch.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -272,6 +273,14 @@ package tb_test_pkg;
       end
       "r6_refetch_partial_write": begin
         tb_r6_refetch_partial_test t = new(name, env);
+        test = t;
+      end
+      "r6_refetch_hit_late", "r6_refetch_hit_early": begin
+        tb_refetch_hit_test t = new(name, env);
+        test = t;
+      end
+      "r6_refetch_partial_miss_late", "r6_refetch_partial_miss_early": begin
+        tb_refetch_partial_miss_test t = new(name, env);
         test = t;
       end
       "two_placements": begin
