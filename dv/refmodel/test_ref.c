@@ -1070,6 +1070,80 @@ static void case_refetched_eviction(void) {
   end_case();
 }
 
+static void case_refetch_in_footprint(void) {
+  svBitVecVal data[WORDS];
+  svBitVecVal part[WORDS];
+  svBitVecVal merged[WORDS];
+  const svBitVecVal strb[2] = {0x0F0F0F0Fu, 0x0F0F0F0Fu};
+  const svBitVecVal later_strb[2] = {0xF0F0F0F0u, 0xF0F0F0F0u};
+  int64_t back_addr;
+  int resp;
+  int tag;
+  int byte;
+  begin_case("failed line fetched again in the footprint of a new residency");
+  setup(2048, 8, 64, 0);
+  plc_ref_marker(0x00C, 0);
+  set_default_fp(fp_lines(16));
+
+  // Line 2 of tag 21 fails in a 16-line fill, and nine 32-line misses evict the super-block
+  plc_ref_fail_far_read(line_addr(21, 60, 2));
+  read_line(21, 60, 0, 1, data);
+  expect_pattern(data, line_addr(21, 60, 0));
+  set_default_fp(fp_lines(32));
+  for (tag = 22; tag <= 30; tag++) read_line((uint64_t)tag, 60, 0, tag, NULL);
+  drain_events();
+  while (plc_ref_writeback_pop(&back_addr, data)) {
+  }
+
+  // A read of line 0 fetches line 2 again, and a hit on it before the repair fails
+  set_default_fp(fp_lines(16));
+  read_line(21, 60, 0, 40, data);
+  expect_pattern(data, line_addr(21, 60, 0));
+  resp = plc_ref_read(address(21, 60, 2), 41, data);
+  expect(resp == 2, "hit on the fetched failed line answers %d", resp);
+  drain_events();
+  expect(plc_ref_repair(60, 21) == 1, "repair of tag 21 accepted");
+  expect(!plc_ref_writeback_pop(&back_addr, data), "repair of a clean residency writes back");
+  read_line(21, 60, 2, 42, data);
+  expect_pattern(data, line_addr(21, 60, 2));
+  drain_events();
+
+  // A partial write that misses on line 2 merges, and later requests to line 2 fail
+  plc_ref_fail_far_read(line_addr(31, 61, 2));
+  read_line(31, 61, 0, 50, NULL);
+  set_default_fp(fp_lines(32));
+  for (tag = 32; tag <= 40; tag++) read_line((uint64_t)tag, 61, 0, 20 + tag, NULL);
+  drain_events();
+  while (plc_ref_writeback_pop(&back_addr, data)) {
+  }
+  set_default_fp(fp_lines(16));
+  fill_data(part, 0x71);
+  resp = plc_ref_write(address(31, 61, 2), 70, part, strb);
+  expect(resp == 0, "partial write miss on the failed line answers %d", resp);
+  fill_data(data, 0x72);
+  resp = plc_ref_write(address(31, 61, 2), 71, data, later_strb);
+  expect(resp == 2, "later partial write to the failed line answers %d", resp);
+  resp = plc_ref_read(address(31, 61, 2), 72, data);
+  expect(resp == 2, "later read of the failed line answers %d", resp);
+  drain_events();
+
+  // Repair evicts the new residency and writes back line 2 with the first partial write only
+  plc_ref_far_pattern(line_addr(31, 61, 2), merged);
+  for (byte = 0; byte < 64; byte++) {
+    uint32_t mask = 0xFFu << (8 * (byte % 4));
+    if ((strb[byte / 32] >> (byte % 32)) & 1)
+      merged[byte / 4] = (merged[byte / 4] & ~mask) | (part[byte / 4] & mask);
+  }
+  expect(plc_ref_repair(61, 31) == 1, "repair of tag 31 accepted");
+  expect(plc_ref_writeback_pop(&back_addr, data) && back_addr == line_addr(31, 61, 2) &&
+             memcmp(data, merged, sizeof(merged)) == 0,
+         "repair writes back line 2 merged with the partial write miss");
+  expect(!plc_ref_writeback_pop(&back_addr, data), "repair writes back more than line 2");
+  read_line(31, 61, 2, 73, data);
+  expect(memcmp(data, merged, sizeof(merged)) == 0, "line 2 after the repair");
+  end_case();
+}
+
 static void case_two_failed_misses(void) {
   svBitVecVal data[WORDS];
   int64_t back_addr;
@@ -1400,6 +1474,7 @@ int main(void) {
   case_far_read_error();
   case_failed_refetch();
   case_refetched_eviction();
+  case_refetch_in_footprint();
   case_two_failed_misses();
   case_strobes();
   case_trace_layout();
