@@ -15,9 +15,12 @@ The testbench (``dv/tb``) drives the upstream AXI4 and APB4 ports with bus-funct
 models and answers the near and far ports with memory models that have their own
 latency, jitter, ready patterns and error injection. A test can also hold the R of
 chosen lines in a memory model until it releases them, or hold every B of the far
-memory, which fixes the order of a response against later decisions on every seed. An
-armed far read error can be limited to the oldest outstanding read of its line, so that
-it fails the read that the model expects when two reads of one line are outstanding.
+memory, which fixes the order of a response against later decisions on every seed. It can
+give the next reads of a line their own latencies, and the memory model then keeps the
+issue and R cycles of every read of that line, so a test can check on which side of a
+request a read returned. An armed far read error can be limited to the oldest outstanding
+read of its line, so that it fails the read that the model expects when two reads of one
+line are outstanding.
 The default near latency is 40 cycles and the default far latency is 150 cycles. The
 near memory model accepts 64 outstanding reads and 64 outstanding writes, and the far
 memory model 160 of each. The requirements give the far side 160 outstanding line reads
@@ -31,9 +34,10 @@ dump is compared only in runs without injected errors.
 The reference model also predicts far read errors. A test arms an error on a line in the
 far memory model and in the reference model together, and the next far read of that line
 that a decision makes then fails in both. The model answers SLVERR to every request to
-the failed line until a full write to it or the repair step, changes no data on a partial
-write to it, and applies the repair when the slice traces a step of kind 6. Each miss with
-a failed far read owes its own step, also a block miss on a residency whose earlier miss
+the failed line until a full write to it or the repair step, except a miss of a new
+residency after an early eviction, which is served normally. It changes no data on a
+failed partial write, and applies the repair when the slice traces a step of kind 6. Each
+miss with a failed far read owes its own step, also a block miss on a residency whose earlier miss
 still owes one, and a traced step takes the oldest step owed to its super-block. The repair
 evicts the super-block with no predictor update and nothing added to ``LINES_USED`` or
 ``LINES_UNUSED``. The repair and every earlier eviction write back the dirty lines except
@@ -380,6 +384,38 @@ interrupt.
        residency and must write line 0 back once, merged with the partial write, and a
        read of line 0 must return that data with OKAY. Runs on the default geometry and on 64 sets.
      - Passes
+   * - ``r6_refetch_hit_late``
+     - Line 2 of a 16-line fill fails, nine 32-line misses evict the super-block before its
+       repair, a read of line 0 allocates it again with lines 0 to 15 and a read of line 2
+       then hits the fetched line (review row R6). Far reads take 60 cycles, and the
+       failing first read of line 2 takes 700, so it returns after a tag-debug read behind
+       the hit is done. The run fails unless it does. The hit must get SLVERR, the reads of
+       line 0 OKAY with far data, line 2 must be read twice from far memory, and line 2
+       reads far data after the repair. Runs on the default build and on 64 sets.
+     - Fails on both builds. The hit is answered OKAY with the data of the second far
+       read.
+   * - ``r6_refetch_hit_early``
+     - ``r6_refetch_hit_late`` with the failing read of line 2 taking 20 cycles, returned
+       before the nine misses are accepted, and line 15 slowed to 2,000 cycles on its first
+       read to hold the repair back. The run fails unless the read returned before the
+       first of the nine misses was accepted.
+     - Passes on both builds
+   * - ``r6_refetch_partial_miss_late``
+     - The fill and eviction of ``r6_refetch_hit_late``, then a partial write to line 2
+       (WSTRB 0x0F0F0F0F0F0F0F0F) that misses and fetches line 2 again, followed by a
+       partial write and a read of line 2 and a read of line 5 (review row M9). The first
+       read of line 2 takes 300 cycles and the second 600, and the first must return after
+       a tag-debug read behind these requests is done. The partial-write miss must get
+       OKAY, the later partial write and read SLVERR, and the repair must write line 2 back
+       once, merged with the first partial write only, which a read after the repair
+       returns. Runs on the default build and on 64 sets.
+     - Fails on both builds. The partial-write miss is answered SLVERR and its data is
+       not merged.
+   * - ``r6_refetch_partial_miss_early``
+     - ``r6_refetch_partial_miss_late`` with the failing read of line 2 taking 20 cycles,
+       returned before the nine misses are accepted, and line 15 slowed to 2,000 cycles on
+       its first read to hold the repair back
+     - Passes on both builds
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
        a partial write before it in two of three rounds and a partial write after it in
