@@ -22,6 +22,7 @@ package tb_test_pkg;
   `include "tb_tests_pipe.svh"
   `include "tb_tests_attach.svh"
   `include "tb_tests_refetch.svh"
+  `include "tb_tests_refetch_order.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -281,6 +282,14 @@ package tb_test_pkg;
       end
       "r6_refetch_partial_miss_late", "r6_refetch_partial_miss_early": begin
         tb_refetch_partial_miss_test t = new(name, env);
+        test = t;
+      end
+      "r6_refetch_block_miss_late", "r6_refetch_block_miss_early": begin
+        tb_refetch_block_miss_test t = new(name, env);
+        test = t;
+      end
+      "r6_full_write_refetch": begin
+        tb_full_write_refetch_test t = new(name, env);
         test = t;
       end
       "two_placements": begin

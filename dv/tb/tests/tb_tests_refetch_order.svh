@@ -1,0 +1,158 @@
+// Failed lines fetched again by a block miss or after a held full write
+
+// The new residency leaves line 2 out of its footprint, and a partial write to line 2 is a
+// block miss that fetches it again. The block miss must be answered OKAY and merged, while
+// a later partial write and a later read of line 2 before the repair get SLVERR.
+class tb_refetch_block_miss_test extends tb_refetch_timing_test;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  task body();
+    int refetch;
+    int partial;
+    int later_write;
+    int later_read;
+    int after;
+    bit found;
+    bit [63:0] strb;
+    bit [511:0] written;
+    bit [511:0] merged;
+
+    if (!needs_default_lines()) return;
+    start_fill(late ? 300 : 20, 600);
+    evict();
+
+    // Allocate the super-block again with lines 0 and 1
+    phase("read of line 0 allocates the super-block again with lines 0 and 1");
+    env.set_default_fp(lines(0, 1));
+    read_at(tag, set, 0, 3, refetch);
+    wait_decision(TRACE_SB_MISS, tag, set, refetch, 3000, found);
+    check(found, "read of line 0 not decided as a super-block miss");
+
+    // Partial write to line 2, a block miss of the new residency
+    phase("partial write to line 2, a block miss that fetches it again");
+    strb = 64'h0F0F_0F0F_0F0F_0F0F;
+    written = rng.line();
+    write_at(tag, set, 2, 4, written, strb, partial);
+
+    // Later requests to line 2 of the new residency
+    phase("later partial write and read of line 2");
+    write_at(tag, set, 2, 5, rng.line(), 64'hF0F0_F0F0_F0F0_F0F0, later_write);
+    read_at(tag, set, 2, 6, later_read);
+    wait_decided();
+    check_timing();
+    check(traced(partial), "partial write to line 2 not traced as a decision");
+
+    // Let the failing read return and the repair run
+    phase("drain and repair");
+    env.drain();
+    check_far_reads();
+    merged = far_pattern(2);
+    for (int b = 0; b < 64; b++) if (strb[b]) merged[8*b+:8] = written[8*b+:8];
+    expect_answer(first_miss, "first read of line 0", int'(RESP_OKAY), far_pattern(0));
+    expect_answer(refetch, "read of line 0 in the new residency", int'(RESP_OKAY), far_pattern(0));
+    expect_answer(partial, "partial write block miss on line 2", int'(RESP_OKAY));
+    expect_answer(later_write, "later partial write to line 2", int'(RESP_SLVERR));
+    expect_answer(later_read, "later read of line 2", int'(RESP_SLVERR));
+    expect_error_counts();
+
+    // Line 2 reads the merged data after the repair
+    phase("read of line 2 after the repair");
+    read_at(tag, set, 2, 7, after);
+    env.wait_idle();
+    expect_answer(after, "read of line 2 after the repair", int'(RESP_OKAY), merged);
+    close_errors();
+  endtask
+
+endclass
+
+// A full write to line 2 is held on the first miss, whose far read of line 2 is slow. A range
+// invalidate drops the super-block without a write-back, and a new miss fetches line 2 again
+// from far memory. That read fails and returns before the slow one, so the full write leaves
+// the hold queue after the failure. A read and a partial write of line 2 decided after the
+// new miss must still get SLVERR.
+class tb_full_write_refetch_test extends tb_refetch_timing_test;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+    set = 61;
+    tag = 23;
+  endfunction
+
+  task body();
+    int latencies[$];
+    int full;
+    int refetch;
+    int later_read;
+    int later_write;
+    bit found;
+    tb_mem_read slow;
+    tb_mem_read failing;
+
+    if (!needs_default_lines()) return;
+    failed_addr = env.addr_of(tag, set, 2);
+    first_trace = env.sb.trace_log.size();
+    set_irq_enable(32'h2);
+    env.set_thresh(0, 0, 0);
+    env.set_default_fp(lines(0, 15));
+    env.far_mem.read_latency = 60;
+    env.far_mem.fault_oldest_read = 1'b0;
+    latencies = '{12000, 20};
+    env.far_mem.plan_reads(failed_addr, latencies);
+
+    // Miss whose read of line 2 is slow, and a full write held on it
+    phase("read of line 0, a super-block miss whose far read of line 2 takes 12000 cycles");
+    read_at(tag, set, 0, 1, first_miss);
+    phase("full write to line 2, held on the pending line");
+    write_at(tag, set, 2, 2, rng.line(), '1, full);
+
+    // Drop the super-block with a range invalidate
+    phase("invalidate the super-block");
+    env.set_maint_range(env.addr_of(tag, set, 0), env.addr_of(tag, set, SB_LINES - 1));
+    env.reg_write(12'h030, 32'h2);
+    wait_eviction(tag, set, 9000, found);
+    check(found, "invalidate did not evict the super-block");
+    env.wait_maint_done(9000);
+
+    // Arm the failure for the next decision that reads line 2, which is the new miss
+    env.sb.feed_all();
+    esb.fail_far_read(failed_addr);
+    phase("read of line 0 allocates the super-block again and fetches line 2");
+    read_at(tag, set, 0, 3, refetch);
+    wait_decision(TRACE_SB_MISS, tag, set, refetch, 3000, found);
+    check(found, "read of line 0 not decided as a super-block miss");
+    phase("read and partial write of line 2, hits on the fetched line");
+    read_at(tag, set, 2, 4, later_read);
+    write_at(tag, set, 2, 5, rng.line(), 64'h0F0F_0F0F_0F0F_0F0F, later_write);
+    wait_decided();
+
+    // The failing read must return while the slow one still holds the full write
+    wait_far_read_errors(1, 3000);
+    slow = env.far_mem.planned_read(failed_addr, 0);
+    failing = env.far_mem.planned_read(failed_addr, 1);
+    check(slow != null && failing != null, "far reads of line 2 not issued");
+    if (slow != null && failing != null) begin
+      $display("[%0d] %s: slow far read of line 2 issued at %0d, failing one R at %0d", env.cycle,
+               name, slow.issue_cycle, failing.done_cycle);
+      check(failing.failed && failing.done_cycle >= 0 && slow.done_cycle < 0,
+            "failing far read of line 2 did not return ahead of the slow one");
+    end
+
+    // Drain, then check the answers against the specification and the model
+    phase("drain and repair");
+    env.drain();
+    check(esb.repairs == 1, $sformatf("%0d repair steps traced, expected 1", esb.repairs));
+    expect_answer(first_miss, "first read of line 0", int'(RESP_OKAY), far_pattern(0));
+    expect_answer(full, "full write to line 2", int'(RESP_OKAY));
+    expect_answer(refetch, "read of line 0 in the new residency", int'(RESP_OKAY), far_pattern(0));
+    expect_answer(later_read, "read of line 2 before the repair", int'(RESP_SLVERR));
+    expect_answer(later_write, "partial write to line 2 before the repair", int'(RESP_SLVERR));
+    expect_error_counts();
+    expect_capture("far read error");
+    clear_error("far read error");
+    close_errors();
+  endtask
+
+endclass
