@@ -211,9 +211,10 @@ below are the ones the units rely on.
    write-back, also when it issues no far read (a full write with a one-line footprint).
 #. Every read answers through the response buffer entry reserved at its acceptance. A held
    read on a line that its MSHR fetches is attached to that line until the line arrives or
-   a write is held on it. When the far fill arrives, every attached read gets a copy of
-   the line from the far read buffer, or SLVERR if the far read failed, without waiting
-   for the rest of the fill. A held read whose line has already arrived, for example while
+   a write is held on it, unless an older live MSHR of the super-block fetches the same
+   line and the read is not the demanded request (Attached reads). When the far fill
+   arrives, every attached read gets a copy of the line from the far read buffer, or
+   SLVERR if the far read failed, without waiting for the rest of the fill. A held read whose line has already arrived, for example while
    its placement was still in flight, is not attached. It goes to the hold queue and is
    served from the row after the fill write. Any other held request, including a held
    write and every request on the line after it, is released to the near scheduler in
@@ -528,7 +529,12 @@ MSHR.
      - Lines whose held requests are answered SLVERR when the hold queue releases them.
        Set in the MSHR that issued the failed read and in every younger live MSHR that
        moves the line, own super-block or relocated neighbor. A full write leaving the
-       hold queue clears the bit in its MSHR and in the younger ones.
+       hold queue clears the bit in its MSHR and in the younger ones, except where the
+       failure comes from the own failure of an MSHR younger than the one that held the
+       write. That miss was decided after the write, so the write does not end its failure.
+   * - Own failure
+     - Lines whose far read by this MSHR failed. The demanded request of the MSHR is checked
+       against this alone when it is released.
    * - Decision failure
      - Failed lines with no full write decided since the miss. Stage 3 checks every hit
        against it and marks the request failed, and stage 4 checks again before it sends a
@@ -546,6 +552,16 @@ checked again when it leaves the hold queue, with the flag from stage 3 or the r
 failure of its MSHR, and goes to the response scheduler in the same way. A full write is
 never failed. Because the hold queue releases the requests of one line in age order, the
 requests before a full write are failed and the ones after it are served.
+
+The demanded request of a miss is the exception. The tag pipeline marks it as such
+(``demand`` in the held request), and the hold queue checks it against the own failure of
+its MSHR instead of the release failure. Its line is absent from the residency that the
+miss decides, so a failure passed on from an older MSHR belongs to an evicted residency,
+and the miss is served from its own fetch, also when the older read fails later. A later
+hit on the line is held on the same MSHR or a younger one and takes the release failure,
+so it is answered SLVERR until the repair step. The older read always returns before
+such a hit is released, because the MSHR places the line only after every older operation
+of its set has finished.
 
 A failed MSHR leaves the set chain as soon as it has finished and released its held
 requests, so no younger operation of the set waits for the repair. The MSHR then frees
@@ -770,6 +786,15 @@ of a miss names the MSHR allocated in the same cycle, so its line state is taken
 the allocation hand-off. Every other request goes to the hold queue unchanged.
 ``hold_ready`` is the hold queue's ready, which never depends on the request.
 
+A read other than the demanded one is not attached to a shadowed line, which is a line
+that an older live MSHR of the same super-block also fetches. That MSHR fetched the line
+for a residency that has since been evicted, and its read can still fail and can return
+after the younger one. A hit on the line must then be answered SLVERR, so it waits in the
+hold queue and takes the release failure of its MSHR (Failed far reads). The shadowed
+lines are found once, at the allocation, by comparing the new super-block with every live
+MSHR, and they are kept as a registered line vector per MSHR, so the attach decision reads
+one more bit.
+
 The attached reads of one (MSHR, line) form a list through a 256-entry link RAM indexed by
 response buffer entry. A list is kept by its last read, and each read links to the one
 attached before it, so attaching takes one cycle and no table is searched. The per-line
@@ -812,6 +837,8 @@ unpin can free two different entries in one cycle.
      - Hold queue and near port, in decision order
    * - Read of a moved line, or marked failed
      - Hold queue and near port
+   * - Read of a shadowed line, other than the demanded read
+     - Hold queue, then near port or SLVERR by the release failure
 
 Buffers and resources
 =====================

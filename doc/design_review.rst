@@ -15,7 +15,9 @@ and the test or run that covers it with its outcome. Tests are named by their te
 names, and the Murphi models run with ``make model``. A failing test that is marked listed
 is a known issue in ``known_failures.txt``. Later work that changes the architecture is
 reviewed the same way and adds rows here. Rows W1 to W6 come from the review of the
-pipelined victim read-out, and W7 and W8 from its measurement.
+pipelined victim read-out, and W7 and W8 from its measurement. Rows F1 to F3 are far read
+error answers that depended on when a failing far read returned, found after the
+implementation.
 
 .. list-table::
    :header-rows: 1
@@ -690,6 +692,43 @@ pipelined victim read-out, and W7 and W8 from its measurement.
        reserved in stages 2 and 3, or from a one-cycle predictor.
      - ``miss_stream_dirty``, listed, 0.889 on 2,048 and on 64 sets. The wait was counted
        with signal counters bound into a copy of the testbench (not committed).
+   * - F1
+     - The far read of line L of ``S`` by miss M1 is outstanding when other misses evict
+       ``S``. Miss M2 allocates ``S`` again and fetches L, and a read of L hits the
+       pending line. It was attached to M2 and answered from M2's good fill, so it got
+       OKAY when M1's read failed after the attach, and SLVERR when it failed before.
+     - Wrong response code, OKAY for a failed line
+     - A read other than the demanded one is not attached to a line that an older live
+       MSHR of the super-block also fetches (``plc_attach``, shadowed lines found at the
+       allocation). It waits in the hold queue and takes the release failure of its MSHR,
+       which M1's failure reaches before M2 places the line.
+     - ``r6_refetch_hit_late`` and ``r6_refetch_hit_early`` pass on the default build and
+       on 64 sets. Before the fix the late run answered the hit OKAY.
+   * - F2
+     - As F1, but the request that misses and fetches L again in M2 is a partial write.
+       M1's failure arriving after M2's allocation was passed on to M2's release failure,
+       so the write was answered SLVERR and not merged. A block miss that fetches L in a
+       new residency met the same path.
+     - Wrong response code and a lost write
+     - The demanded request of a miss is marked in the held request and checked at release
+       against the MSHR's own failed reads only (``plc_mshr_fail``). Later requests on L
+       held on M2 still take the release failure and are answered SLVERR.
+     - ``r6_refetch_partial_miss_late``, ``r6_refetch_partial_miss_early``,
+       ``r6_refetch_block_miss_late`` and ``r6_refetch_block_miss_early`` pass on the
+       default build and on 64 sets. Before the fix both late runs answered the miss SLVERR.
+   * - F3
+     - A full write W to L is held on M1 while M1's read of L is outstanding. A range
+       invalidate drops ``S`` without a write-back, M2 fetches L again from far memory and
+       its own read of L fails, and a partial write of L is held on M2. W left the hold
+       queue after M2's error and cleared the release failure of M2, so the partial write
+       was answered OKAY and merged into the failed line. With F1 fixed, a read of L held
+       on M2 takes the same path.
+     - Wrong response code, a write merged into failed data
+     - A released full write keeps the failures that come from the own failed reads of MSHRs
+       younger than the one that held it, because those misses were decided after the
+       write. The clear is applied before a failure that arrives in the same cycle.
+     - ``r6_full_write_refetch`` passes on the default build and on 64 sets. Before the fix
+       it answered the partial write OKAY.
 
 Known issues
 ============

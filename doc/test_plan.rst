@@ -392,8 +392,7 @@ interrupt.
        the hit is done. The run fails unless it does. The hit must get SLVERR, the reads of
        line 0 OKAY with far data, line 2 must be read twice from far memory, and line 2
        reads far data after the repair. Runs on the default build and on 64 sets.
-     - Fails on both builds. The hit is answered OKAY with the data of the second far
-       read.
+     - Passes on both builds
    * - ``r6_refetch_hit_early``
      - ``r6_refetch_hit_late`` with the failing read of line 2 taking 20 cycles, returned
        before the nine misses are accepted, and line 15 slowed to 2,000 cycles on its first
@@ -409,12 +408,30 @@ interrupt.
        OKAY, the later partial write and read SLVERR, and the repair must write line 2 back
        once, merged with the first partial write only, which a read after the repair
        returns. Runs on the default build and on 64 sets.
-     - Fails on both builds. The partial-write miss is answered SLVERR and its data is
-       not merged.
+     - Passes on both builds
    * - ``r6_refetch_partial_miss_early``
      - ``r6_refetch_partial_miss_late`` with the failing read of line 2 taking 20 cycles,
        returned before the nine misses are accepted, and line 15 slowed to 2,000 cycles on
        its first read to hold the repair back
+     - Passes on both builds
+   * - ``r6_refetch_block_miss_late``
+     - The fill and eviction of ``r6_refetch_partial_miss_late``, then a read of line 0
+       that allocates the super-block again with lines 0 and 1 only, a partial write to
+       line 2 that is a block miss fetching line 2 again, and a later partial write and
+       read of line 2 (review row F2). The block miss must get OKAY, the later requests
+       SLVERR, and a read after the repair returns line 2 merged with the block miss's
+       data. Runs on the default build and on 64 sets.
+     - Passes on both builds
+   * - ``r6_refetch_block_miss_early``
+     - ``r6_refetch_block_miss_late`` at the early timing of ``r6_refetch_partial_miss_early``
+     - Passes on both builds
+   * - ``r6_full_write_refetch``
+     - A fill whose far read of line 2 takes 12,000 cycles, a full write to line 2 held on
+       it, and a range invalidate of the super-block (review row F3). A new miss then
+       fetches line 2 again, and that read fails and returns first, so the full write
+       leaves the hold queue after the error. A read and a partial write of line 2 decided
+       after the new miss must get SLVERR. The run fails unless the failing read returned
+       while the slow one was outstanding. Runs on the default build and on 64 sets.
      - Passes on both builds
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
