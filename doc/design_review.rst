@@ -714,8 +714,9 @@ implementation.
        against the MSHR's own failed reads only (``plc_mshr_fail``). Later requests on L
        held on M2 still take the release failure and are answered SLVERR.
      - ``r6_refetch_partial_miss_late``, ``r6_refetch_partial_miss_early``,
-       ``r6_refetch_block_miss_late`` and ``r6_refetch_block_miss_early`` pass on the
-       default build and on 64 sets. Before the fix both late runs answered the miss SLVERR.
+       ``r6_refetch_partial_block_miss_late`` and ``r6_refetch_partial_block_miss_early``
+       pass on the default build and on 64 sets. Before the fix both late runs answered the
+       miss SLVERR.
    * - F3
      - A full write W to L is held on M1 while M1's read of L is outstanding. A range
        invalidate drops ``S`` without a write-back, M2 fetches L again from far memory and

@@ -414,17 +414,6 @@ interrupt.
        returned before the nine misses are accepted, and line 15 slowed to 2,000 cycles on
        its first read to hold the repair back
      - Passes on both builds
-   * - ``r6_refetch_block_miss_late``
-     - The fill and eviction of ``r6_refetch_partial_miss_late``, then a read of line 0
-       that allocates the super-block again with lines 0 and 1 only, a partial write to
-       line 2 that is a block miss fetching line 2 again, and a later partial write and
-       read of line 2 (review row F2). The block miss must get OKAY, the later requests
-       SLVERR, and a read after the repair returns line 2 merged with the block miss's
-       data. Runs on the default build and on 64 sets.
-     - Passes on both builds
-   * - ``r6_refetch_block_miss_early``
-     - ``r6_refetch_block_miss_late`` at the early timing of ``r6_refetch_partial_miss_early``
-     - Passes on both builds
    * - ``r6_full_write_refetch``
      - A fill whose far read of line 2 takes 12,000 cycles, a full write to line 2 held on
        it, and a range invalidate of the super-block (review row F3). A new miss then

@@ -284,10 +284,6 @@ package tb_test_pkg;
         tb_refetch_partial_miss_test t = new(name, env);
         test = t;
       end
-      "r6_refetch_block_miss_late", "r6_refetch_block_miss_early": begin
-        tb_refetch_block_miss_test t = new(name, env);
-        test = t;
-      end
       "r6_full_write_refetch": begin
         tb_full_write_refetch_test t = new(name, env);
         test = t;
