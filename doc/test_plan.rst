@@ -416,6 +416,15 @@ interrupt.
        returned before the nine misses are accepted, and line 15 slowed to 2,000 cycles on
        its first read to hold the repair back
      - Passes on both builds
+   * - ``r6_refetch_partial_block_miss_late``
+     - ``r6_refetch_partial_miss_late`` with a read of line 0 that first allocates the
+       super-block again without line 2, so that the partial write to line 2 is a block
+       miss (traced as grow on both builds) that fetches line 2 again
+     - Fails on both builds, like ``r6_refetch_partial_miss_late``
+   * - ``r6_refetch_partial_block_miss_early``
+     - ``r6_refetch_partial_block_miss_late`` at the timing of
+       ``r6_refetch_partial_miss_early``
+     - Passes on both builds
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
        a partial write before it in two of three rounds and a partial write after it in

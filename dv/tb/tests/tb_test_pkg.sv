@@ -279,7 +279,8 @@ package tb_test_pkg;
         tb_refetch_hit_test t = new(name, env);
         test = t;
       end
-      "r6_refetch_partial_miss_late", "r6_refetch_partial_miss_early": begin
+      "r6_refetch_partial_miss_late", "r6_refetch_partial_miss_early",
+          "r6_refetch_partial_block_miss_late", "r6_refetch_partial_block_miss_early": begin
         tb_refetch_partial_miss_test t = new(name, env);
         test = t;
       end

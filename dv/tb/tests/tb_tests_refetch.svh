@@ -224,22 +224,44 @@ class tb_refetch_hit_test extends tb_refetch_timing_test;
 
 endclass
 
-// A partial write to line 2 misses, allocates the super-block again and fetches line 2 again.
-// It must be answered OKAY and merged, while a later partial write and a later read of line 2
-// before the repair get SLVERR.
+// A partial write to line 2 misses and fetches line 2 again, as a super-block miss that
+// allocates the super-block again or, in the block-miss runs, as a block miss on a new
+// residency allocated without line 2. It must be answered OKAY and merged, while a later
+// partial write and a later read of line 2 before the repair get SLVERR.
 class tb_refetch_partial_miss_test extends tb_refetch_timing_test;
+
+  bit block_miss;
 
   function new(string name, tb_env env);
     super.new(name, env);
+    block_miss = name.len() > 24 && name.substr(0, 23) == "r6_refetch_partial_block";
   endfunction
 
+  // Wait for the trace of the decision at one place in the order
+  task wait_traced(int order, int limit, output int kind);
+    trace_t record;
+    longint start;
+    start = env.cycle;
+    kind  = 0;
+    while (kind == 0 && env.cycle - start < longint'(limit)) begin
+      for (int i = first_trace; i < env.sb.trace_log.size(); i++) begin
+        record = trace_t'(env.sb.trace_log[i]);
+        if (int'(record.order) == order) kind = int'(record.kind);
+      end
+      if (kind == 0) @(posedge env.slice_vif.clk);
+    end
+  endtask
+
   task body();
+    int refetch;
     int partial;
     int later_write;
     int later_read;
     int other_read;
     int after;
+    int kind;
     bit found;
+    string decision;
     bit [63:0] strb;
     bit [511:0] written;
     bit [511:0] merged;
@@ -248,13 +270,29 @@ class tb_refetch_partial_miss_test extends tb_refetch_timing_test;
     start_fill(late ? 300 : 20, 600);
     evict();
 
+    // New residency without line 2 for the block-miss runs
+    if (block_miss) begin
+      phase("read of line 0 allocates the super-block again with lines 0 to 15 but 2");
+      env.set_default_fp(lines(0, 15) & ~(64'b1 << 2));
+      read_at(tag, set, 0, 8, refetch);
+      wait_decision(TRACE_SB_MISS, tag, set, refetch, 3000, found);
+      check(found, "read of line 0 not decided as a super-block miss");
+    end
+
     // Partial write that is itself the miss on the failed line
-    phase("partial write to line 2 with WSTRB 0F0F0F0F0F0F0F0F allocates the super-block again");
+    decision = block_miss ? "block miss" : "super-block miss";
+    phase($sformatf("partial write to line 2 with WSTRB 0F0F0F0F0F0F0F0F, a %s", decision));
     strb = 64'h0F0F_0F0F_0F0F_0F0F;
     written = rng.line();
     write_at(tag, set, 2, 3, written, strb, partial);
-    wait_decision(TRACE_SB_MISS, tag, set, partial, 3000, found);
-    check(found, "partial write to line 2 not decided as a super-block miss");
+    wait_traced(partial, 3000, kind);
+    $display("[%0d] %s: partial write to line 2 traced with kind %0d", env.cycle, name, kind);
+    if (block_miss)
+      check(kind >= int'(TRACE_BM_GROW) && kind <= int'(TRACE_BM_EVICT),
+            "partial write to line 2 not decided as a block miss");
+    else
+      check(kind == int'(TRACE_SB_MISS),
+            "partial write to line 2 not decided as a super-block miss");
 
     // Later requests to line 2 of the new residency, and one to line 5
     phase("later partial write and read of line 2, read of line 5");
@@ -271,6 +309,9 @@ class tb_refetch_partial_miss_test extends tb_refetch_timing_test;
     merged = far_pattern(2);
     for (int b = 0; b < 64; b++) if (strb[b]) merged[8*b+:8] = written[8*b+:8];
     expect_answer(first_miss, "first read of line 0", int'(RESP_OKAY), far_pattern(0));
+    if (block_miss)
+      expect_answer(refetch, "read of line 0 in the new residency", int'(RESP_OKAY), far_pattern(0
+                    ));
     expect_answer(partial, "partial write miss on line 2", int'(RESP_OKAY));
     expect_answer(later_write, "later partial write to line 2", int'(RESP_SLVERR));
     expect_answer(later_read, "later read of line 2", int'(RESP_SLVERR));
