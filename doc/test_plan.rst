@@ -414,6 +414,15 @@ interrupt.
        returned before the nine misses are accepted, and line 15 slowed to 2,000 cycles on
        its first read to hold the repair back
      - Passes on both builds
+   * - ``r6_refetch_partial_block_miss_late``
+     - ``r6_refetch_partial_miss_late`` with a read of line 0 that first allocates the
+       super-block again without line 2, so that the partial write to line 2 is a block
+       miss (traced as grow on both builds) that fetches line 2 again
+     - Passes on both builds
+   * - ``r6_refetch_partial_block_miss_early``
+     - ``r6_refetch_partial_block_miss_late`` at the timing of
+       ``r6_refetch_partial_miss_early``
+     - Passes on both builds
    * - ``r6_full_write_refetch``
      - A fill whose far read of line 2 takes 12,000 cycles, a full write to line 2 held on
        it, and a range invalidate of the super-block (review row F3). A new miss then
