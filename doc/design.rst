@@ -781,9 +781,10 @@ Attached reads
 ``plc_attach`` sits between the hold output of stage 4 and the hold queue. It attaches
 a held read when the youngest MSHR that moves the line fetches it from far memory for
 the read's own super-block, the line has not arrived, no write has been held on the
-line since the MSHR was allocated, and the read is not marked failed. The demanded read
-of a miss names the MSHR allocated in the same cycle, so its line state is taken from
-the allocation hand-off. Every other request goes to the hold queue unchanged.
+line since the MSHR was allocated, and the read is not marked failed. A read whose MSHR
+is allocated in the same cycle, which is always the demanded read of a block miss, takes
+its line state from the allocation hand-off, and every other read takes it from the
+registers. A request that is not attached goes to the hold queue unchanged.
 ``hold_ready`` is the hold queue's ready, which never depends on the request.
 
 A read other than the demanded one is not attached to a shadowed line, which is a line
