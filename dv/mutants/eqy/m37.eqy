@@ -1,7 +1,8 @@
 # Line state of the placed super-block, m37
 
-# The placement units and the merge of the attach copies into their layouts are cut out of
-# the tag pipeline, which reads the layout and owner of a placement nowhere else. Only the
+# The placement units, the merge of the attach copies into their layouts and the readers
+# of the merged layouts are cut out of the tag pipeline, which reads the layout and owner
+# of a placement nowhere else. Only the
 # outputs that the faulty line reaches are compared. The layout register and owner of each
 # placement are left unmatched, because the two layouts differ in the owner's entry, which
 # the attach copy replaces. The victim listing is the same module on both sides and is
@@ -13,7 +14,8 @@ proc
 cd plc_tag_pipe
 select -set mask w:place_set %ci*:-[set_o,owner_o,state_o,level_o]
 select -assert-none w:place_layout w:place_owner %u %co1 w:place_layout w:place_owner %u %d @mask %d
-select -set scope @mask c:g_place* %u
+select -set readers w:place_set %co1 w:place_set %d
+select -set scope @mask c:g_place* @readers %u %u
 submod -name place_scope @scope
 cd
 hierarchy -top place_scope
@@ -24,6 +26,8 @@ select -set fault place_scope/a:src=*/plc_tag_place.sv:208.*
 select -assert-min 1 @fault
 select -set reach @fault %co*
 delete -port place_scope/o:* @reach %d
+opt_clean
+check -assert
 
 [gate]
 read_slang --keep-hierarchy --no-synthesis-define --ignore-assertions -DPLC_SETS=64 -DPLC_TAGS=8 -DPLC_SB_LINES=32 +incdir+rtl/include rtl/pkg/plc_pkg.sv rtl/ram/plc_ram_1p.sv rtl/ram/plc_ram_1r1w.sv rtl/tag_pipe/plc_tag_bank.sv rtl/tag_pipe/plc_tag_updates.sv rtl/tag_pipe/plc_victim_list.sv rtl/tag_pipe/plc_tag_decide.sv rtl/tag_pipe/plc_tag_place.sv rtl/tag_pipe/plc_tag_attach.sv rtl/tag_pipe/plc_tag_lookup.sv rtl/tag_pipe/plc_tag_pipe.sv --top plc_tag_pipe
@@ -32,7 +36,8 @@ proc
 cd plc_tag_pipe
 select -set mask w:place_set %ci*:-[set_o,owner_o,state_o,level_o]
 select -assert-none w:place_layout w:place_owner %u %co1 w:place_layout w:place_owner %u %d @mask %d
-select -set scope @mask c:g_place* %u
+select -set readers w:place_set %co1 w:place_set %d
+select -set scope @mask c:g_place* @readers %u %u
 submod -name place_scope @scope
 cd
 hierarchy -top place_scope
@@ -43,6 +48,8 @@ select -set fault place_scope/a:src=*/plc_tag_place.sv:208.*
 select -assert-min 1 @fault
 select -set reach @fault %co*
 delete -port place_scope/o:* @reach %d
+opt_clean
+check -assert
 
 [match *]
 gold-nomatch *u_place.set_new
