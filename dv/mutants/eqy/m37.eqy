@@ -2,21 +2,22 @@
 
 # The placement units, the merge of the attach copies into their layouts and the readers
 # of the merged layouts are cut out of the tag pipeline, which reads the layout and owner
-# of a placement nowhere else. Unnamed signals are named after their cells first, so that
-# the ports of the cut get the same names on both sides. Only the outputs that the faulty
-# line reaches are compared. The layout register and owner of each placement are left
-# unmatched, because the two layouts differ in the owner's entry, which the attach copy
-# replaces. The victim listing is the same module on both sides and is kept as a black box.
+# of a placement nowhere else. The unnamed signals at the cut are named after their cells,
+# so that the ports of the cut get the same names on both sides. Only the outputs that the
+# faulty line reaches are compared. The layout register and owner of each placement are
+# left unmatched, because the two layouts differ in the owner's entry, which the attach
+# copy replaces. The victim listing is the same module on both sides and is kept as a
+# black box.
 [gold]
 read_slang --keep-hierarchy --no-synthesis-define --ignore-assertions -DPLC_SETS=64 -DPLC_TAGS=8 -DPLC_SB_LINES=32 +incdir+gold/include gold/pkg/plc_pkg.sv gold/ram/plc_ram_1p.sv gold/ram/plc_ram_1r1w.sv gold/tag_pipe/plc_tag_bank.sv gold/tag_pipe/plc_tag_updates.sv gold/tag_pipe/plc_victim_list.sv gold/tag_pipe/plc_tag_decide.sv gold/tag_pipe/plc_tag_place.sv gold/tag_pipe/plc_tag_attach.sv gold/tag_pipe/plc_tag_lookup.sv gold/tag_pipe/plc_tag_pipe.sv --top plc_tag_pipe
 hierarchy -top plc_tag_pipe
 proc
 cd plc_tag_pipe
-autoname
 select -set mask w:place_set %ci*:-[set_o,owner_o,state_o,level_o]
 select -assert-none w:place_layout w:place_owner %u %co1 w:place_layout w:place_owner %u %d @mask %d
 select -set readers w:place_set %co1 w:place_set %d
 select -set scope @mask c:g_place* @readers %u %u
+autoname @scope %x1 w:* %i
 submod -name place_scope @scope
 cd
 hierarchy -top place_scope
@@ -35,11 +36,11 @@ read_slang --keep-hierarchy --no-synthesis-define --ignore-assertions -DPLC_SETS
 hierarchy -top plc_tag_pipe
 proc
 cd plc_tag_pipe
-autoname
 select -set mask w:place_set %ci*:-[set_o,owner_o,state_o,level_o]
 select -assert-none w:place_layout w:place_owner %u %co1 w:place_layout w:place_owner %u %d @mask %d
 select -set readers w:place_set %co1 w:place_set %d
 select -set scope @mask c:g_place* @readers %u %u
+autoname @scope %x1 w:* %i
 submod -name place_scope @scope
 cd
 hierarchy -top place_scope
