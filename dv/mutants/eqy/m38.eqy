@@ -17,7 +17,8 @@ select -set mask w:place_set %ci*:-[set_o,owner_o,state_o,level_o]
 select -assert-none w:place_layout w:place_owner %u %co1 w:place_layout w:place_owner %u %d @mask %d
 select -set readers w:place_set %co1 w:place_set %d
 select -set scope @mask c:g_place* @readers %u %u
-autoname @scope %x1 w:* %i
+select -set outside c:* @scope %d
+autoname @scope %x1 w:* %i @outside %x1 w:* %i %i
 submod -name place_scope @scope
 cd
 hierarchy -top place_scope
@@ -40,7 +41,8 @@ select -set mask w:place_set %ci*:-[set_o,owner_o,state_o,level_o]
 select -assert-none w:place_layout w:place_owner %u %co1 w:place_layout w:place_owner %u %d @mask %d
 select -set readers w:place_set %co1 w:place_set %d
 select -set scope @mask c:g_place* @readers %u %u
-autoname @scope %x1 w:* %i
+select -set outside c:* @scope %d
+autoname @scope %x1 w:* %i @outside %x1 w:* %i %i
 submod -name place_scope @scope
 cd
 hierarchy -top place_scope
