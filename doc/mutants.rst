@@ -3,17 +3,12 @@ Porgy-LLC Mutation Testing
 ==========================
 
 The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults in the RTL of the
-units. Thirty were drawn first. Rows m10, m11 and m16 left the table when later RTL
-changes removed their lines, and later draws under the seeds ``porgy-llc-mutants-2`` and
-``porgy-llc-mutants-3`` added m31 to m34. When the placement unit took over the
-super-block miss decision, rows m21, m22, m33 and m34 were redrawn by hand on the
-equivalent lines of ``plc_tag_place``, ``plc_tag_attach`` and ``plc_tag_lookup``. Rows
-m35 and m36 were written by hand to check two stage 4 rules of ``plc_tag_pipe`` that the
-pipeline model found, against ``dec_stage4`` and ``m5_reuse``, and m08 was moved by hand
-to the link decode of the rewritten read order. Each one is a deliberate test bug. It is applied only to a copy of the design in the
+units. Each one is a deliberate test bug. It is applied only to a copy of the design in the
 build folder and never to ``rtl/``, and no switch in the product selects it. A mutant is
 run against the one test that should catch it, and you learn from the outcome whether that
-test can see a fault on the line.
+test can see a fault on the line. A fault that no test can see because it does not change
+what the design does is instead proved equivalent to the design with eqy, and its row
+names the proof script in place of a test.
 
 Running the table
 =================
@@ -28,6 +23,14 @@ line of the file holds the old text exactly, indentation included, and writes th
 text into the copy. It then builds the test with Verilator inside the copy, on relative
 paths, and runs it. The build is rejected if it read any file from ``rtl/`` or did not
 read the mutated file.
+
+A row whose test is an eqy script (``dv/mutants/eqy/<id>.eqy``) is not built. The script
+links ``gold`` in the copy's folder to ``rtl/`` and runs eqy there, and the eqy script
+reads the design from ``gold/`` and the mutated copy from ``rtl/``. A script that does not
+read the row's file from both is rejected. The row counts as proved only when eqy ends
+with ``DONE (PASS, rc=0)``. Any other end, a missing eqy and a run that is still going
+after ``PROOF_TIMEOUT`` seconds (1,800 by default) count as failed. eqy runs
+``PROOF_JOBS`` partitions at a time (1 by default), inside one job of the schedule.
 
 A row whose line no longer holds its old text is not built and counts as failed, so an
 RTL change that moves lines also fails ``make mutants`` until the table is re-pointed.
@@ -57,8 +60,9 @@ schedule. A mutant waits only for the baseline of its own testbench. You can che
 every row's line is still in place, without building anything, with
 ``bash dv/mutants/run.sh --check``.
 
-The script prints one line per mutant and ends with ``N passed, N failed``. It exits with
-an error when any row counts as failed.
+The script prints one line per mutant, then the counts of killed, proved, waived, failed
+and not run rows, and ends with ``N passed, N failed``, where passed counts the killed and
+proved rows. It exits with an error when any row counts as failed.
 
 .. list-table::
    :header-rows: 1
@@ -68,6 +72,10 @@ an error when any row counts as failed.
      - Counted as
    * - killed (test failed, assertion or cycle watchdog)
      - passed
+   * - proved (eqy)
+     - passed
+   * - not proved, proof error or proof time-out
+     - failed
    * - survived
      - failed, unless the row is waived
    * - build error
@@ -88,10 +96,10 @@ says so in its first line while the file is missing.
 Survivors
 ---------
 
-A surviving mutant gets a new or stronger test, or it is shown equivalent to the design
-with eqy or mcy. At most two rows may be waived. A waiver is a line in
-``dv/mutants/waivers.tsv`` with the row id and the reason, separated by a tab. The script
-fails when the file lists more than two.
+A surviving mutant gets a new or stronger test, or it is proved equivalent to the design
+with eqy, and its test column then names the proof script. At most two rows may be
+waived. A waiver is a line in ``dv/mutants/waivers.tsv`` with the row id and the reason,
+separated by a tab. The script fails when the file lists more than two.
 
 Drawing the table
 =================
@@ -118,6 +126,59 @@ Each candidate line falls into one of two classes:
 The script shuffles each class with ``shuf``, fed by an AES counter stream from
 ``openssl`` under the seed ``porgy-llc-mutants-1``, and takes 15 lines from each. The same
 seed on the same RTL gives the same draw. The 30 lines are then numbered in file order.
+
+Later rows and rows placed by hand
+----------------------------------
+
+Draws under the seeds ``porgy-llc-mutants-2`` and ``porgy-llc-mutants-3`` added m31 to
+m34. Rows m10, m11 and m16 left the table when fixes removed their lines. m10 was the reset
+value of a register that was removed. m11 had been killed by a new miss engine check
+before its retirement rule was replaced. m16 survived, and the far scheduler testbench
+written for it found the dropped errors whose fix removed the line.
+
+The rows below were moved, redrawn or written by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Placement
+   * - m08
+     - The same fault (``alloc_link`` inverted) moved twice to the line that took over the
+       link when the read order was rewritten, first the ``entry_decode`` call and then the
+       valid input of the shared decoder. It was killed on each line.
+   * - m21
+     - Drawn on ``plc_tag_decide`` as the inverted kind condition of a rank increment, and
+       redrawn on ``plc_tag_place`` as the same rank step without its increment when the
+       placement unit took over super-block misses.
+   * - m22
+     - Drawn on ``plc_tag_decide`` as the flipped level of a placed way. Redrawn on
+       ``plc_tag_place`` as the swapped line state of the demanded line, which survived, and
+       then redrawn on the same statement in ``plc_tag_attach``. The ``plc_tag_place`` fault
+       is in the table again as m37.
+   * - m33
+     - Drawn on ``plc_tag_decide`` as ``||`` for ``&&`` in the lookup state condition, and
+       redrawn on ``plc_tag_lookup`` as the early condition without its last term. When that
+       condition changed, the row's text changed with it, and it still drops the last
+       term.
+   * - m34
+     - Drawn on ``plc_tag_decide`` as the flipped level of a placed way. Redrawn on
+       ``plc_tag_place`` as the owner's level stuck at all ones, which survived, and then
+       redrawn on ``plc_tag_attach`` as the written line left absent. The ``plc_tag_place``
+       fault is in the table again as m38.
+   * - m35, m36
+     - Written for two stage 4 rules of ``plc_tag_pipe`` that the pipeline model found.
+       m35 followed its condition through two rewrites of the decision hand-off and still
+       drops ``s4_free``.
+   * - m37, m38
+     - The ``plc_tag_place`` faults of the second m22 and m34, on the same statements. Both
+       survive every test they were run against, and their proofs do not close yet
+       (Results).
+
+The level of a placed way that the first m22 and m34 flipped was set to zero in
+``plc_tag_place`` before the early-update level overwrote it, and that assignment was
+removed. A level of all ones on the line that sets the level now is the fault of m38.
 
 Operators
 ---------
@@ -167,7 +228,7 @@ Table columns
    * - Column
      - Contents
    * - id
-     - Row name (``m01`` to ``m34``)
+     - Row name (``m01`` to ``m38``)
    * - unit
      - Module whose file holds the line
    * - file
@@ -183,7 +244,8 @@ Table columns
    * - new
      - The line that replaces it in the copy
    * - test
-     - Unit testbench folder, or ``dv/tb`` with its run arguments for the top level
+     - Unit testbench folder, ``dv/tb`` with its run arguments for the top level, or the eqy
+       script that proves the row equivalent
 
 Tests
 -----
@@ -220,8 +282,12 @@ Tests
 Results
 =======
 
-The table below is the outcome of one ``make mutants`` run (the run of ``.ci/run``) on all
-33 rows. It printed ``32 passed, 0 failed``.
+The table below gives the outcome of every row. The kinds of kill come from a whole
+``make mutants`` run of ``.ci/run`` on the 33 rows m01 to m36, which printed ``32 passed, 0
+failed`` with m13 waived. In the last whole run (``.ci/run`` on 8 cores) m35 survived and
+the other 31 rows that were not waived were killed. m13, m37 and m38 were then run alone
+as proofs with ``bash dv/mutants/run.sh`` on a table of their rows, and the whole table
+has not been run since.
 
 .. list-table::
    :header-rows: 1
@@ -230,43 +296,59 @@ The table below is the outcome of one ``make mutants`` run (the run of ``.ci/run
    * - Outcome
      - Rows
    * - killed by a failing check
-     - m01 to m04, m06, m09, m17, m22 to m26, m31 to m35
+     - m01 to m04, m06, m09, m17, m22 to m26, m31 to m34
    * - killed by an assertion
      - m07, m08, m12, m14, m15, m18 to m21, m27 to m30, m36
    * - killed by the cycle watchdog
      - m05
+   * - proved equivalent by eqy
+     - m13
+   * - survived, not proved
+     - m37, m38 (see Proofs)
    * - survived, waived
-     - m13, the reset value of a count that is loaded before it is used (reason in
-       ``dv/mutants/waivers.tsv``)
+     - m35, not caught by any test (reason in ``dv/mutants/waivers.tsv``)
 
-Two later sets of RTL changes touched ``plc_predictor``, ``plc_attach`` and
-``plc_resp_order`` (timing), and ``plc_wb_engine``, ``plc_mshr_fail``, ``plc_miss_engine``
-and ``plc_slice`` (the late drop of failed lines). After each, ``bash dv/mutants/run.sh
---check`` printed ``33 passed, 0 failed``, so every line is still in place, no row left
-the table and no new draw was needed. Two of the changed files hold rows:
+Proofs
+------
 
-* m08 (``plc_resp_order``) was run again alone with ``bash dv/mutants/run.sh m08`` after
-  the first set of changes. It was killed by an assertion, and the run printed
-  ``1 passed, 0 failed``.
-* m30 (``plc_wb_engine``) was not run again. Its test is the top-level ``random`` test,
-  whose build had not finished after 20 minutes on the loaded machine when the run was
-  stopped.
+A proof compares the design with its mutated copy in eqy, which matches the two by signal
+name and proves each partition between matched signals. The partitions are proved with
+abc ``pdr`` in SymbiYosys, whose structural hashing settles the unchanged logic at once.
 
-The miss engine testbench also changed, and m12 and m13 (``plc_mshr_near``, whose RTL did
-not change) were started against it, but their baseline build had not finished either.
-The other rows were not run again after these changes.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
 
-Those checks accepted a line that had moved, at the nearest line with the same text. Under
-the exact rule, 24 of the 33 rows stood at other numbers on the current RTL. Each was
-traced through the history of its file to the line it was drawn on, which is the line
-the earlier rule had picked, and its number was set there. m23 (``plc_tag_decide``) was
-also re-indented, because its statement moved out of an ``else`` branch. Then
-``bash dv/mutants/run.sh --check`` printed ``33 passed, 0 failed``, and m04, the row
-whose text occurs four times in its file, was run alone and killed by a failing check.
+   * - Row
+     - Proof
+   * - m13
+     - ``plc_mshr_near`` at the default geometry. Both designs start from their reset
+       state, taken from a Yosys simulation of the reset. The fill counts and the armed
+       flags are left unmatched, and the three outputs of the armed flags are proved
+       without x values, because the gate's fill counts differ from the design's until an
+       MSHR is set up. The same script fails on a copy whose armed flags reset to ones.
+   * - m37, m38
+     - The two placement units, the merge of the attach copies into their layouts and the
+       readers of the merged layouts, cut out of ``plc_tag_pipe`` at 64 sets, 8 tags and
+       32 lines per super-block. The faulty lines and the merge are the same code at every
+       geometry. The script checks that the tag pipeline reads the layout and owner of a
+       placement only in that merge and that the cut leaves no used signal undriven, and
+       it compares only the outputs that the faulty line reaches. The layout register and
+       owner are left unmatched, because the two layouts differ only in the owner's line
+       states and level, which the merge replaces. The victim listing is the same module
+       on both sides and is kept as a black box. The m37 script fails on a copy that
+       writes the demanded line's state into the next way instead of the owner.
+       Every partition is proved except the merged layouts (``place_set``), so neither
+       row is proved.
 
-Three rows left the table when fixes removed their lines. m11 had first survived the
-miss engine test, which then gained a check on delayed hold inserts and killed it, before
-the retirement rule it tested was replaced. m16 survived because no test sent a read error
-and a write error in back-to-back cycles. The far scheduler testbench written for it found
-that such errors were dropped, and the fix removed the line. m10 was the reset value of a
-register that was removed.
+Before they became proofs, m37 and m38 survived the top-level tests ``random`` (the test
+of the first rows on those lines), ``flush`` and ``placement_overlap``, each on seed 1 and
+the default build. They were not run against ``early_evict``.
+
+The proofs ran with ``PROOF_JOBS`` 1 on a machine with a load average of about 17. m13
+was proved in 204 s (79 CPU seconds). For m37 eqy proved 139 of the 140 partitions in
+about 5 minutes, and m38 had proved 134 when it was stopped. In both the merged layouts
+were not proved: abc ``pdr`` did not finish within the 300 s limit of the script, and the
+induction of the eqy ``sat`` strategy, tried next on m37, ran out of memory at about 8 GB.
+The scripts now stop at the ``pdr`` limit, so ``make mutants`` counts both rows as
+failed.

@@ -72,7 +72,3 @@ join *
 use sby
 engine abc pdr
 timeout 300
-
-[strategy sat]
-use sat
-depth 2

@@ -69,7 +69,7 @@ gate-level runs have their own guides. All of them are in `doc/`.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, ccache and, for the
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, ccache and, for the
 models, rumur (Debian package `rumur`). `make elab`, `make synth` and `make pnr` also need
 OpenROAD-flow-scripts in `FLOW_HOME`, for the ASAP7 RAM macro libraries. Run every target
 from the repository root. Build output goes to `build/`, or to the folder you give in
@@ -83,7 +83,7 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make coverage` | Line, branch and cover point coverage of `rtl/` over the unit testbenches and the top-level regression |
 | `make regs` | Regenerates the register header, the constant package and the register table from `sw/plc_regs.csv` |
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
-| `make mutants` | The mutant table (33 rows), each row run against its own test |
+| `make mutants` | The mutant table (35 rows), each row run against its own test or proved equivalent with eqy |
 | `make model` | Murphi ordering models, outside CI |
 | `make synth` | ASAP7 synthesis, one module at a time, slow-corner timing and a table of cells, flip-flops, macros and worst slack per unit, outside CI |
 | `make gls` | Runs one top-level test (`smoke`, seed 1) on the synthesized 64-set netlist in Verilator, outside CI |
@@ -165,7 +165,7 @@ builds are set up to compile as little as possible:
 | `dv/refmodel/` | C reference model, called over DPI |
 | `dv/murphi/` | Murphi models of the ordering rules |
 | `dv/formal/` | Victim selector proofs and their SVA checker |
-| `dv/mutants/` | Mutant table, waivers and runner |
+| `dv/mutants/` | Mutant table, waivers, runner and the eqy scripts of the proved rows |
 | `dv/scripts/` | Test and model runners |
 | `dv/cover/` | Cover points of the test plan, bound into the slice |
 | `dv/coverage/` | Coverage runner, report and exclusion list |
@@ -195,7 +195,7 @@ and a far latency of 150 cycles.
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), about 10 minutes with `FORMAL_JOBS=3` and the 1,200 s task limit | `make formal` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
-| Mutants (33 rows) | Every row killed, at most two waived | 31 killed, m13 waived as equivalent and m35 waived as not caught by any test (Known issues) | `make mutants` in `.ci/run` |
+| Mutants (35 rows) | Every row killed or proved equivalent, at most two waived | Missed. m13 proved equivalent by eqy. m37 and m38 survive, and their eqy proofs do not close (Known issues). The other 32 rows in the last whole run: 31 killed, and m35 survived and is waived as not caught by any test | `make mutants` (the proofs run alone, `.ci/run` for the whole run) |
 | Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before the narrower victim layouts and before structural decisions could overlap | `make synth` |
 | Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46), on the same RTL. `make elab` counts 174 on the current RTL | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint (-341.9 ps before the predictor change), on the RTL before structural decisions could overlap. Not measured on the current RTL | `make synth` |
@@ -259,6 +259,18 @@ been synthesized since.
   the machine, where it needs about 230 CPU seconds alone, so every proof task now has
   1,200 s (Victim Selector Proofs). After these two changes only `make formal` was run
   again, not the whole `.ci/run`.
+- Three mutants survive and only two may be waived. m35 is waived (see `dec_stage4`
+  below). m37 and m38 change the line state and level that `plc_tag_place` writes into
+  the owner's entry of a new layout, which the tag pipeline replaces with the attach
+  unit's copy. They survived `random`, `flush` and `placement_overlap`, and their eqy
+  proofs close every partition except the merged layouts, where abc `pdr` does not finish
+  within 300 s and the eqy `sat` induction ran out of memory at about 8 GB (Porgy-LLC
+  Mutation Testing, section Proofs). `make mutants` fails on both rows until a proof
+  closes or a test catches them.
+- The whole mutant table has not been run since m37 and m38 were added and m13, m37 and
+  m38 became eqy proofs. m13 was proved in 204 s on a machine with a load average of
+  about 17, and each m37 and m38 proof takes about 10 minutes of one job before it
+  fails.
 - The mutant builds keep every generated file apart, so that ccache serves a mutant from
   its baseline. A whole top-level build in that form takes about three times the CPU time
   of the grouped build of `make test` (about 1,400 CPU seconds, extrapolated from its first
