@@ -709,6 +709,15 @@ requests across that depth, so that one round puts the hit in stage 4.
      - Passes. On the design with one structural decision at a time, 5 of 8 misses are
        traced after the release, and with the overlapped decisions 6 of 8, where the miss
        behind 9 stalled reads also waits for stage 4.
+   * - ``dec_stage4_write``
+     - A full write hit and a block miss on line 1 of its set right behind it, behind 4 to
+       depth - 2 near reads stalled for 60 cycles. In alternate rounds the block miss
+       shifts line 2 of a resident with lines 0 and 2 one slot up, or relocates a 1-line
+       neighbor from slot 1 to slot 2, so that the move reads the written slot first. The
+       written line is read back against the model, and every round must have moved it to
+       slot 2. Default build, 64 sets and 64 sets with 16 tags.
+     - Passes. With the stage 4 term of a decision's start taken out (mutant m35), the
+       moved line returns its old data in the rounds behind 9 stalled reads.
    * - ``pipe_set_held_to_handoff``
      - ``R`` is the oldest resident of a full row. A miss of ``S`` that evicts ``R``, then
        reads of lines 0 and 1 of ``R`` 2 to 7 cycles after it, and in four more instances
@@ -893,7 +902,8 @@ Each counterexample of the Murphi models is written up as a test case in
      - ``pipe_decision_update_reserved``, and ``decision_overlap`` by chance
    * - ``murphi_pipe_decision_after_s4``
      - Pipeline 11
-     - ``dec_stage4``, whose version before the block-miss room measurement failed on mutant m35
+     - ``dec_stage4``, and ``dec_stage4_write`` with a full write in place of the read, which
+       fails on mutant m35
    * - ``murphi_pipe_decision_placement_exclusive``
      - Pipeline 12
      - ``placement_block_miss``, ``decision_overlap``, ``placement_overlap``

@@ -16,6 +16,7 @@ package tb_test_pkg;
   `include "tb_tests_decide.svh"
   `include "tb_tests_overlap.svh"
   `include "tb_tests_stage4.svh"
+  `include "tb_tests_stage4_order.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_model.svh"
   `include "tb_tests_inflight.svh"
@@ -252,6 +253,10 @@ package tb_test_pkg;
       end
       "dec_stage4": begin
         tb_dec_stage4_test t = new(name, env);
+        test = t;
+      end
+      "dec_stage4_write": begin
+        tb_dec_stage4_write_test t = new(name, env);
         test = t;
       end
       "bm_rate": begin
