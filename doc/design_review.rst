@@ -498,8 +498,8 @@ pipelined victim read-out, and W7 and W8 from its measurement.
      - Wrong read data, or a lost write when H is a write and ``Z`` is dirty
      - A super-block miss starts its placement only when stage 4 is empty or moving on,
        as a one-step decision does.
-     - Read from the RTL and not simulated. ``dec_stage4`` checks the same rule for
-       block misses.
+     - Read from the RTL and not simulated. ``dec_stage4`` and ``dec_stage4_write``
+       check the same rule for block misses.
    * - O2
      - Placement P0 hands off while a partial write W to a footprint line of its
        super-block is in stage 2. If W attached in that cycle, its line state would go

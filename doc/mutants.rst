@@ -9,8 +9,8 @@ changes removed their lines, and later draws under the seeds ``porgy-llc-mutants
 super-block miss decision, rows m21, m22, m33 and m34 were redrawn by hand on the
 equivalent lines of ``plc_tag_place``, ``plc_tag_attach`` and ``plc_tag_lookup``. Rows
 m35 and m36 were written by hand to check two stage 4 rules of ``plc_tag_pipe`` that the
-pipeline model found, against ``dec_stage4`` and ``m5_reuse``, and m08 was moved by hand
-to the link decode of the rewritten read order. Each one is a deliberate test bug. It is applied only to a copy of the design in the
+pipeline model found, and they run against ``dec_stage4_write`` and ``m5_reuse``. m08 was
+moved by hand to the link decode of the rewritten read order. Each one is a deliberate test bug. It is applied only to a copy of the design in the
 build folder and never to ``rtl/``, and no switch in the product selects it. A mutant is
 run against the one test that should catch it, and you learn from the outcome whether that
 test can see a fault on the line.
@@ -263,6 +263,11 @@ the earlier rule had picked, and its number was set there. m23 (``plc_tag_decide
 also re-indented, because its statement moved out of an ``else`` branch. Then
 ``bash dv/mutants/run.sh --check`` printed ``33 passed, 0 failed``, and m04, the row
 whose text occurs four times in its file, was run alone and killed by a failing check.
+
+In the last ``.ci/run``, m35 survived ``dec_stage4``, because the fault moves the stage 4
+room that the test measures with block misses. Its row now names ``dec_stage4_write``.
+Run alone with ``bash dv/mutants/run.sh m35``, it was killed by a failing check (the read
+data of a moved line), and the run printed ``1 passed, 0 failed``.
 
 Three rows left the table when fixes removed their lines. m11 had first survived the
 miss engine test, which then gained a check on delayed hold inserts and killed it, before

@@ -195,7 +195,7 @@ and a far latency of 150 cycles.
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), about 10 minutes with `FORMAL_JOBS=3` and the 1,200 s task limit | `make formal` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
-| Mutants (33 rows) | Every row killed, at most two waived | 31 killed, m13 waived as equivalent and m35 waived as not caught by any test (Known issues) | `make mutants` in `.ci/run` |
+| Mutants (33 rows) | Every row killed, at most two waived | 31 killed, m13 waived as equivalent and m35 survived. m35 now runs against `dec_stage4_write`, which kills it, and the other rows were not run again | `make mutants` in `.ci/run`, m35 with `bash dv/mutants/run.sh m35` |
 | Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before the narrower victim layouts and before structural decisions could overlap | `make synth` |
 | Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46), on the same RTL. `make elab` counts 174 on the current RTL | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint (-341.9 ps before the predictor change), on the RTL before structural decisions could overlap. Not measured on the current RTL | `make synth` |
@@ -253,12 +253,12 @@ been synthesized since.
   the mutants need 90 minutes of two cores. The 8-core figure of 50 minutes predates the
   split functions, the `-O0` run-once code and the shared mutant baselines, and it was not
   measured again.
-- The last whole `.ci/run` on 8 cores failed in two stages. Mutant m35 survived, and is
-  now waived as not caught by any test (see `dec_stage4` below). The proof task
+- The last whole `.ci/run` on 8 cores failed in two stages. Mutant m35 survived
+  `dec_stage4`, and `dec_stage4_write` now kills it (see `dec_stage4` below). The proof task
   `list_entries` timed out at the 600 s limit while two layouts and a synthesis shared
   the machine, where it needs about 230 CPU seconds alone, so every proof task now has
-  1,200 s (Victim Selector Proofs). After these two changes only `make formal` was run
-  again, not the whole `.ci/run`.
+  1,200 s (Victim Selector Proofs). After these two changes only `make formal` and the m35
+  row were run again, not the whole `.ci/run`.
 - The mutant builds keep every generated file apart, so that ccache serves a mutant from
   its baseline. A whole top-level build in that form takes about three times the CPU time
   of the grouped build of `make test` (about 1,400 CPU seconds, extrapolated from its first
@@ -278,16 +278,13 @@ been synthesized since.
   index and the stage of the read are not visible at the ports. A copy of the slice
   without the stage 4 fix (mutant m36) fails the test on seeds 1 and 2 through the tag
   pipeline's `a_near_kept` assertion, not through a port check.
-- `dec_stage4` shows the stage 4 condition of a decision's hand-off only through the
-  trace. It measures how many stalled reads a block miss can still be decided behind, and
-  checks the rounds with more reads than that. The measurement used super-block misses
-  until the overlapped decision path made them wait for stage 4 too. With the condition
-  taken out (mutant m35) the earlier version failed because a block miss was traced while
-  an older read of its set still waited in stage 4 for the near port. The mutant also
-  moves the new measurement up by one read, and the current version does not catch it.
-  Neither did 50 runs of the decision-path tests on the default build, so m35 is waived
-  as not caught (`make mutants`), and the stage 4 condition of a decision is not checked
-  by any test.
+- `dec_stage4` does not catch mutant m35, which drops the stage 4 term of a decision's
+  start. The mutant moves the room that the test measures with block misses by one read,
+  and a read that waits in stage 4 still returns the right data, because the move of its
+  line can overwrite the old slot only after a near read has returned. `dec_stage4_write`
+  catches it with a full write hit in stage 4 in place of the read, whose shifted or
+  relocated line then returns its old data. No test puts a maintenance or repair step
+  behind a request in stage 4.
 - The pipeline model tests (`pipe_attach_limit_shared` to `pipe_decision_update_reserved`)
   build the order of each counterexample with held far reads, held far B, busy MSHRs or
   a stalled near AR channel, but the stage of a request is not visible at the ports.
