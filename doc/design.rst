@@ -559,9 +559,16 @@ its MSHR instead of the release failure. Its line is absent from the residency t
 miss decides, so a failure passed on from an older MSHR belongs to an evicted residency,
 and the miss is served from its own fetch, also when the older read fails later. A later
 hit on the line is held on the same MSHR or a younger one and takes the release failure,
-so it is answered SLVERR until the repair step. The older read always returns before
-such a hit is released, because the MSHR places the line only after every older operation
-of its set has finished.
+so it is answered SLVERR until the repair step.
+
+The older read always returns before such a hit is released, whatever evicted the old
+residency and in whatever order far memory answers. The hold queue releases a request only
+when its MSHR has placed the line or raised ``op_ready``, and both come after the MSHR's
+``go`` from the set chain (``plc_set_chain``). Every older MSHR of the set has then left the
+chain, which it does only once it has taken the fill of every line it fetches
+(``fills_left`` in ``plc_mshr_near``). The failure of an older read is marked when its fill
+arrives, so it is in the release failure by then. The new residency's own far read is not
+held back and can return first.
 
 A failed MSHR leaves the set chain as soon as it has finished and released its held
 requests, so no younger operation of the set waits for the repair. The MSHR then frees

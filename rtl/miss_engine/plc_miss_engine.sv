@@ -493,4 +493,35 @@ module plc_miss_engine
   `PLC_ASSERT(a_look_pending, hold_look_valid_i |-> busy_q[hold_look_mshr_i] && look_pending)
   `PLC_ASSERT(a_move_rd_data, move_rd_en_i |-> !move_wr_en_i || move_wr_idx_i != move_rd_idx_i)
 
+`ifndef SYNTHESIS
+  // Record the lines whose far read has returned
+  line_vec_t [MSHRS-1:0] returned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_q <= '0;
+    end else begin
+      if (far_fill_valid_i) returned_q[far_fill_i.mshr][far_fill_i.line] <= 1'b1;
+      if (alloc) returned_q[alloc_idx] <= '0;
+    end
+  end
+
+  // Find reads of a released line by its MSHR or an older one that have not returned
+  // The hold queue releases a request only after its MSHR's go from plc_set_chain, and an
+  // older MSHR of the set leaves the chain only once its fills_left count is zero, so the
+  // failure of such a read has already reached the release check.
+  logic [MSHRS-1:0] rel_read_open;
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      rel_read_open[m] = busy_q[m] &&
+          (MSHR_W'(m) == hold_release_mshr_i || older_q[hold_release_mshr_i][m]) &&
+          {op_q[m].tag, op_q[m].set} == hold_check_i.sb && op_q[m].fetch[hold_check_i.line] &&
+          !returned_q[m][hold_check_i.line];
+    end
+  end
+
+  `PLC_ASSERT(a_rel_after_older_reads, hold_release_i |-> rel_read_open == '0)
+`endif
+
 endmodule
