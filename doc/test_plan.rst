@@ -431,6 +431,15 @@ interrupt.
        after the new miss must get SLVERR. The run fails unless the failing read returned
        while the slow one was outstanding. Runs on the default build and on 64 sets.
      - Passes on both builds
+   * - ``r6_refetch_overtake``
+     - Line 2 of a 16-line fill fails on a first far read that takes 12,000 cycles, and a
+       range invalidate drops the clean super-block without a write-back. A read of line 0
+       allocates it again, and its read of line 2 takes 20 cycles. A read and a partial
+       write of line 2 then hit the new residency. The run fails unless the second read of
+       line 2 returned good data while the failing one was outstanding. The hit and the
+       partial write must get SLVERR, both reads of line 0 OKAY with far data, and line 2
+       reads far data after the repair. Runs on the default build and on 64 sets.
+     - Passes on both builds
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
        a partial write before it in two of three rounds and a partial write after it in

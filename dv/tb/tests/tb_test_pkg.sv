@@ -289,6 +289,10 @@ package tb_test_pkg;
         tb_full_write_refetch_test t = new(name, env);
         test = t;
       end
+      "r6_refetch_overtake": begin
+        tb_refetch_overtake_test t = new(name, env);
+        test = t;
+      end
       "two_placements": begin
         tb_two_placements_test t = new(name, env);
         test = t;
