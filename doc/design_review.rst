@@ -703,7 +703,10 @@ implementation.
        allocation). It waits in the hold queue and takes the release failure of its MSHR,
        which M1's failure reaches before M2 places the line.
      - ``r6_refetch_hit_late`` and ``r6_refetch_hit_early`` pass on the default build and
-       on 64 sets. Before the fix the late run answered the hit OKAY.
+       on 64 sets. Before the fix the late run answered the hit OKAY. In these runs M2's
+       read of L is issued only after M1's read returns. ``r6_refetch_overtake``, in which
+       M2's good read of L returns first, passes on both builds and answered the hit OKAY
+       before the fix.
    * - F2
      - As F1, but the request that misses and fetches L again in M2 is a partial write.
        M1's failure arriving after M2's allocation was passed on to M2's release failure,
