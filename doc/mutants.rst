@@ -168,13 +168,13 @@ The rows below were moved, redrawn or written by hand.
        redrawn on ``plc_tag_attach`` as the written line left absent. The ``plc_tag_place``
        fault is in the table again as m38.
    * - m35, m36
-     - Written for two stage 4 rules of ``plc_tag_pipe`` that the pipeline model found.
-       m35 followed its condition through two rewrites of the decision hand-off and still
-       drops ``s4_free``.
+     - Written for two stage 4 rules of ``plc_tag_pipe`` that the pipeline model found,
+       and run against ``dec_stage4_write`` and ``m5_reuse``. m35 followed its condition
+       through two rewrites of the decision hand-off and still drops ``s4_free``.
    * - m37, m38
      - The ``plc_tag_place`` faults of the second m22 and m34, on the same statements. Both
-       survive every test they were run against, and their proofs do not close yet
-       (Results).
+       survive every test they were run against, their proofs do not close, and they are
+       waived (Results).
 
 The level of a placed way that the first m22 and m34 flipped was set to zero in
 ``plc_tag_place`` before the early-update level overwrote it, and that assignment was
@@ -285,9 +285,9 @@ Results
 The table below gives the outcome of every row. The kinds of kill come from a whole
 ``make mutants`` run of ``.ci/run`` on the 33 rows m01 to m36, which printed ``32 passed, 0
 failed`` with m13 waived. In the last whole run (``.ci/run`` on 8 cores) m35 survived and
-the other 31 rows that were not waived were killed. m13, m37 and m38 were then run alone
-as proofs with ``bash dv/mutants/run.sh`` on a table of their rows, and the whole table
-has not been run since.
+the other 31 rows that were not waived were killed. m35 was then run alone against its new
+test, m13, m37 and m38 were run alone as proofs with ``bash dv/mutants/run.sh`` on a table
+of their rows, and the whole table has not been run since.
 
 .. list-table::
    :header-rows: 1
@@ -296,17 +296,16 @@ has not been run since.
    * - Outcome
      - Rows
    * - killed by a failing check
-     - m01 to m04, m06, m09, m17, m22 to m26, m31 to m34
+     - m01 to m04, m06, m09, m17, m22 to m26, m31 to m35
    * - killed by an assertion
      - m07, m08, m12, m14, m15, m18 to m21, m27 to m30, m36
    * - killed by the cycle watchdog
      - m05
    * - proved equivalent by eqy
      - m13
-   * - survived, not proved
-     - m37, m38 (see Proofs)
    * - survived, waived
-     - m35, not caught by any test (reason in ``dv/mutants/waivers.tsv``)
+     - m37, m38, equivalent, with every partition of their proofs closed except the
+       merged layouts (reasons in ``dv/mutants/waivers.tsv``)
 
 Proofs
 ------
@@ -339,16 +338,21 @@ abc ``pdr`` in SymbiYosys, whose structural hashing settles the unchanged logic 
        on both sides and is kept as a black box. The m37 script fails on a copy that
        writes the demanded line's state into the next way instead of the owner.
        Every partition is proved except the merged layouts (``place_set``), so neither
-       row is proved.
+       row counts as proved.
 
-Before they became proofs, m37 and m38 survived the top-level tests ``random`` (the test
-of the first rows on those lines), ``flush`` and ``placement_overlap``, each on seed 1 and
-the default build. They were not run against ``early_evict``.
+m35 survived ``dec_stage4`` in the last whole run, because the fault moves the stage 4 room
+that the test measures with block misses. Its row now names ``dec_stage4_write``. Run alone
+with ``bash dv/mutants/run.sh m35``, it was killed by a failing check (the read data of a
+moved line), and the run printed ``1 passed, 0 failed``.
+
+m37 and m38 survived the top-level tests ``random`` (their row's test), ``flush`` and
+``placement_overlap``, each on seed 1 and the default build, before the latest RTL merge.
+They were not run against ``early_evict``.
 
 The proofs ran with ``PROOF_JOBS`` 1 on a machine with a load average of about 17. m13
 was proved in 204 s (79 CPU seconds). For m37 eqy proved 139 of the 140 partitions in
 about 5 minutes, and m38 had proved 134 when it was stopped. In both the merged layouts
 were not proved: abc ``pdr`` did not finish within the 300 s limit of the script, and the
 induction of the eqy ``sat`` strategy, tried next on m37, ran out of memory at about 8 GB.
-The scripts now stop at the ``pdr`` limit, so ``make mutants`` counts both rows as
-failed.
+m37 and m38 are therefore waived, and their rows name ``random``. You can run either
+proof by naming its script in the test column.

@@ -431,6 +431,15 @@ interrupt.
        after the new miss must get SLVERR. The run fails unless the failing read returned
        while the slow one was outstanding. Runs on the default build and on 64 sets.
      - Passes on both builds
+   * - ``r6_refetch_overtake``
+     - Line 2 of a 16-line fill fails on a first far read that takes 12,000 cycles, and a
+       range invalidate drops the clean super-block without a write-back. A read of line 0
+       allocates it again, and its read of line 2 takes 20 cycles. A read and a partial
+       write of line 2 then hit the new residency. The run fails unless the second read of
+       line 2 returned good data while the failing one was outstanding. The hit and the
+       partial write must get SLVERR, both reads of line 0 OKAY with far data, and line 2
+       reads far data after the repair. Runs on the default build and on 64 sets.
+     - Passes on both builds
    * - ``s6_full_write_failed_fill``
      - A full write attached to a pending line before its far read fails, with a read and
        a partial write before it in two of three rounds and a partial write after it in
@@ -760,6 +769,15 @@ requests across that depth, so that one round puts the hit in stage 4.
      - Passes. On the design with one structural decision at a time, 5 of 8 misses are
        traced after the release, and with the overlapped decisions 6 of 8, where the miss
        behind 9 stalled reads also waits for stage 4.
+   * - ``dec_stage4_write``
+     - A full write hit and a block miss on line 1 of its set right behind it, behind 4 to
+       depth - 2 near reads stalled for 60 cycles. In alternate rounds the block miss
+       shifts line 2 of a resident with lines 0 and 2 one slot up, or relocates a 1-line
+       neighbor from slot 1 to slot 2, so that the move reads the written slot first. The
+       written line is read back against the model, and every round must have moved it to
+       slot 2. Default build, 64 sets and 64 sets with 16 tags.
+     - Passes. With the stage 4 term of a decision's start taken out (mutant m35), the
+       moved line returns its old data in the rounds behind 9 stalled reads.
    * - ``pipe_set_held_to_handoff``
      - ``R`` is the oldest resident of a full row. A miss of ``S`` that evicts ``R``, then
        reads of lines 0 and 1 of ``R`` 2 to 7 cycles after it, and in four more instances
@@ -944,7 +962,8 @@ Each counterexample of the Murphi models is written up as a test case in
      - ``pipe_decision_update_reserved``, and ``decision_overlap`` by chance
    * - ``murphi_pipe_decision_after_s4``
      - Pipeline 11
-     - ``dec_stage4``, whose version before the block-miss room measurement failed on mutant m35
+     - ``dec_stage4``, and ``dec_stage4_write`` with a full write in place of the read, which
+       fails on mutant m35
    * - ``murphi_pipe_decision_placement_exclusive``
      - Pipeline 12
      - ``placement_block_miss``, ``decision_overlap``, ``placement_overlap``

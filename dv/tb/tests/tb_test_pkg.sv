@@ -16,6 +16,7 @@ package tb_test_pkg;
   `include "tb_tests_decide.svh"
   `include "tb_tests_overlap.svh"
   `include "tb_tests_stage4.svh"
+  `include "tb_tests_stage4_order.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_model.svh"
   `include "tb_tests_inflight.svh"
@@ -256,6 +257,10 @@ package tb_test_pkg;
         tb_dec_stage4_test t = new(name, env);
         test = t;
       end
+      "dec_stage4_write": begin
+        tb_dec_stage4_write_test t = new(name, env);
+        test = t;
+      end
       "bm_rate": begin
         tb_bm_rate_test t = new(name, env);
         test = t;
@@ -287,6 +292,10 @@ package tb_test_pkg;
       end
       "r6_full_write_refetch": begin
         tb_full_write_refetch_test t = new(name, env);
+        test = t;
+      end
+      "r6_refetch_overtake": begin
+        tb_refetch_overtake_test t = new(name, env);
         test = t;
       end
       "two_placements": begin

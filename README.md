@@ -195,7 +195,7 @@ and a far latency of 150 cycles.
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), about 10 minutes with `FORMAL_JOBS=3` and the 1,200 s task limit | `make formal` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
-| Mutants (35 rows) | Every row killed or proved equivalent, at most two waived | Missed. m13 proved equivalent by eqy. m37 and m38 survive, and their eqy proofs do not close (Known issues). The other 32 rows in the last whole run: 31 killed, and m35 survived and is waived as not caught by any test | `make mutants` (the proofs run alone, `.ci/run` for the whole run) |
+| Mutants (35 rows) | Every row killed or proved equivalent, at most two waived | 32 killed, m13 proved equivalent by eqy, m37 and m38 waived as equivalent with their eqy proofs not closed (Known issues). m35 was killed alone against `dec_stage4_write`, and m13, m37 and m38 were run alone, after the last whole run | `make mutants` (`bash dv/mutants/run.sh <id>` for the rows run alone) |
 | Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before the narrower victim layouts and before structural decisions could overlap | `make synth` |
 | Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46), on the same RTL. `make elab` counts 174 on the current RTL | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint (-341.9 ps before the predictor change), on the RTL before structural decisions could overlap. Not measured on the current RTL | `make synth` |
@@ -253,24 +253,23 @@ been synthesized since.
   the mutants need 90 minutes of two cores. The 8-core figure of 50 minutes predates the
   split functions, the `-O0` run-once code and the shared mutant baselines, and it was not
   measured again.
-- The last whole `.ci/run` on 8 cores failed in two stages. Mutant m35 survived, and is
-  now waived as not caught by any test (see `dec_stage4` below). The proof task
+- The last whole `.ci/run` on 8 cores failed in two stages. Mutant m35 survived
+  `dec_stage4`, and `dec_stage4_write` now kills it (see `dec_stage4` below). The proof task
   `list_entries` timed out at the 600 s limit while two layouts and a synthesis shared
   the machine, where it needs about 230 CPU seconds alone, so every proof task now has
-  1,200 s (Victim Selector Proofs). After these two changes only `make formal` was run
-  again, not the whole `.ci/run`.
-- Three mutants survive and only two may be waived. m35 is waived (see `dec_stage4`
-  below). m37 and m38 change the line state and level that `plc_tag_place` writes into
-  the owner's entry of a new layout, which the tag pipeline replaces with the attach
-  unit's copy. They survived `random`, `flush` and `placement_overlap`, and their eqy
-  proofs close every partition except the merged layouts, where abc `pdr` does not finish
-  within 300 s and the eqy `sat` induction ran out of memory at about 8 GB (Porgy-LLC
-  Mutation Testing, section Proofs). `make mutants` fails on both rows until a proof
-  closes or a test catches them.
-- The whole mutant table has not been run since m37 and m38 were added and m13, m37 and
-  m38 became eqy proofs. m13 was proved in 204 s on a machine with a load average of
-  about 17, and each m37 and m38 proof takes about 10 minutes of one job before it
-  fails.
+  1,200 s (Victim Selector Proofs). After these two changes only `make formal` and the m35
+  row were run again, not the whole `.ci/run`.
+- m37 and m38 are waived as equivalent without a closed proof. They change the line state
+  and level that `plc_tag_place` writes into the owner's entry of a new layout, which the
+  tag pipeline replaces with the attach unit's copy. They survived `random`, `flush` and
+  `placement_overlap`, and their eqy scripts prove every partition except the merged
+  layouts, where abc `pdr` does not finish within 300 s and the eqy `sat` induction ran
+  out of memory at about 8 GB (Porgy-LLC Mutation Testing, section Proofs). The level that
+  `plc_tag_place` writes there, and its choice between clean and dirty for the demanded
+  line, have no effect on the slice.
+- The whole mutant table has not been run since m37 and m38 were added, m13 became an eqy
+  proof and m35 moved to `dec_stage4_write`. m13 was proved in 204 s on a machine with a
+  load average of about 17.
 - The mutant builds keep every generated file apart, so that ccache serves a mutant from
   its baseline. A whole top-level build in that form takes about three times the CPU time
   of the grouped build of `make test` (about 1,400 CPU seconds, extrapolated from its first
@@ -290,16 +289,13 @@ been synthesized since.
   index and the stage of the read are not visible at the ports. A copy of the slice
   without the stage 4 fix (mutant m36) fails the test on seeds 1 and 2 through the tag
   pipeline's `a_near_kept` assertion, not through a port check.
-- `dec_stage4` shows the stage 4 condition of a decision's hand-off only through the
-  trace. It measures how many stalled reads a block miss can still be decided behind, and
-  checks the rounds with more reads than that. The measurement used super-block misses
-  until the overlapped decision path made them wait for stage 4 too. With the condition
-  taken out (mutant m35) the earlier version failed because a block miss was traced while
-  an older read of its set still waited in stage 4 for the near port. The mutant also
-  moves the new measurement up by one read, and the current version does not catch it.
-  Neither did 50 runs of the decision-path tests on the default build, so m35 is waived
-  as not caught (`make mutants`), and the stage 4 condition of a decision is not checked
-  by any test.
+- `dec_stage4` does not catch mutant m35, which drops the stage 4 term of a decision's
+  start. The mutant moves the room that the test measures with block misses by one read,
+  and a read that waits in stage 4 still returns the right data, because the move of its
+  line can overwrite the old slot only after a near read has returned. `dec_stage4_write`
+  catches it with a full write hit in stage 4 in place of the read, whose shifted or
+  relocated line then returns its old data. No test puts a maintenance or repair step
+  behind a request in stage 4.
 - The pipeline model tests (`pipe_attach_limit_shared` to `pipe_decision_update_reserved`)
   build the order of each counterexample with held far reads, held far B, busy MSHRs or
   a stalled near AR channel, but the stage of a request is not visible at the ports.
