@@ -24,7 +24,7 @@ text into the copy. It then builds the test with Verilator inside the copy, on r
 paths, and runs it. The build is rejected if it read any file from ``rtl/`` or did not
 read the mutated file.
 
-A row whose test is an eqy script (``dv/mutants/eqy/<id>.eqy``) is not built. The script
+A row whose test is an eqy script (``dv/mutants/eqy/<id>.eqy``) is not built. The runner
 links ``gold`` in the copy's folder to ``rtl/`` and runs eqy there, and the eqy script
 reads the design from ``gold/`` and the mutated copy from ``rtl/``. A script that does not
 read the row's file from both is rejected. The row counts as proved only when eqy ends
@@ -307,6 +307,15 @@ of their rows, and the whole table has not been run since.
      - m37, m38, equivalent, with every partition of their proofs closed except the
        merged layouts (reasons in ``dv/mutants/waivers.tsv``)
 
+m35 survived ``dec_stage4`` in the last whole run, because the fault moves the stage 4 room
+that the test measures with block misses. Its row now names ``dec_stage4_write``. Run alone
+with ``bash dv/mutants/run.sh m35``, it was killed by a failing check (the read data of a
+moved line), and the run printed ``1 passed, 0 failed``.
+
+m37 and m38 survived the top-level tests ``random`` (their row's test), ``flush`` and
+``placement_overlap``, each on seed 1 and the default build, on the RTL before the
+refetch changes of the miss engine. They were not run against ``early_evict``.
+
 Proofs
 ------
 
@@ -339,15 +348,6 @@ abc ``pdr`` in SymbiYosys, whose structural hashing settles the unchanged logic 
        writes the demanded line's state into the next way instead of the owner.
        Every partition is proved except the merged layouts (``place_set``), so neither
        row counts as proved.
-
-m35 survived ``dec_stage4`` in the last whole run, because the fault moves the stage 4 room
-that the test measures with block misses. Its row now names ``dec_stage4_write``. Run alone
-with ``bash dv/mutants/run.sh m35``, it was killed by a failing check (the read data of a
-moved line), and the run printed ``1 passed, 0 failed``.
-
-m37 and m38 survived the top-level tests ``random`` (their row's test), ``flush`` and
-``placement_overlap``, each on seed 1 and the default build, before the latest RTL merge.
-They were not run against ``early_evict``.
 
 The proofs ran with ``PROOF_JOBS`` 1 on a machine with a load average of about 17. m13
 was proved in 204 s (79 CPU seconds). For m37 eqy proved 139 of the 140 partitions in
