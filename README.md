@@ -165,7 +165,7 @@ builds are set up to compile as little as possible:
 | `dv/refmodel/` | C reference model, called over DPI |
 | `dv/murphi/` | Murphi models of the ordering rules |
 | `dv/formal/` | Victim selector proofs and their SVA checker |
-| `dv/mutants/` | Mutant table, waivers, runner and the eqy scripts of the proved rows |
+| `dv/mutants/` | Mutant table, waivers, runner and eqy proof scripts |
 | `dv/scripts/` | Test and model runners |
 | `dv/cover/` | Cover points of the test plan, bound into the slice |
 | `dv/coverage/` | Coverage runner, report and exclusion list |
