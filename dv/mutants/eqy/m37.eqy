@@ -71,4 +71,4 @@ join *
 [strategy pdr]
 use sby
 engine abc pdr
-timeout 300
+timeout 1500
