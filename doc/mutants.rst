@@ -312,9 +312,11 @@ that the test measures with block misses. Its row now names ``dec_stage4_write``
 with ``bash dv/mutants/run.sh m35``, it was killed by a failing check (the read data of a
 moved line), and the run printed ``1 passed, 0 failed``.
 
-m37 and m38 survived the top-level tests ``random`` (their row's test), ``flush`` and
-``placement_overlap``, each on seed 1 and the default build, on the RTL before the
-refetch changes of the miss engine. They were not run against ``early_evict``.
+m37 and m38 survived the top-level tests ``random``, ``flush`` and ``placement_overlap``,
+each on seed 1 and the default build, on the RTL before the refetch changes of the miss
+engine. They survived ``random`` again on the current RTL, in a run of ``bash
+dv/mutants/run.sh`` on the rows m13, m14, m37 and m38 that printed ``mutants: 1 killed, 1
+proved, 2 waived, 0 failed, 0 not run``. They were not run against ``early_evict``.
 
 Proofs
 ------
