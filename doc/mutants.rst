@@ -173,8 +173,7 @@ The rows below were moved, redrawn or written by hand.
        through two rewrites of the decision hand-off and still drops ``s4_free``.
    * - m37, m38
      - The ``plc_tag_place`` faults of the second m22 and m34, on the same statements. Both
-       survive every test they were run against, their proofs do not close, and they are
-       waived (Results).
+       survive every test they were run against and are proved equivalent (Results).
 
 The level of a placed way that the first m22 and m34 flipped was set to zero in
 ``plc_tag_place`` before the early-update level overwrote it, and that assignment was
@@ -302,10 +301,7 @@ of their rows, and the whole table has not been run since.
    * - killed by the cycle watchdog
      - m05
    * - proved equivalent by eqy
-     - m13
-   * - survived, waived
-     - m37, m38, equivalent, with every partition of their proofs closed except the
-       merged layouts (reasons in ``dv/mutants/waivers.tsv``)
+     - m13, m37, m38
 
 m35 survived ``dec_stage4`` in the last whole run, because the fault moves the stage 4 room
 that the test measures with block misses. Its row now names ``dec_stage4_write``. Run alone
@@ -314,9 +310,8 @@ moved line), and the run printed ``1 passed, 0 failed``.
 
 m37 and m38 survived the top-level tests ``random``, ``flush`` and ``placement_overlap``,
 each on seed 1 and the default build, on the RTL before the refetch changes of the miss
-engine. They survived ``random`` again on the current RTL, in a run of ``bash
-dv/mutants/run.sh`` on the rows m13, m14, m37 and m38 that printed ``mutants: 1 killed, 1
-proved, 2 waived, 0 failed, 0 not run``. They were not run against ``early_evict``.
+engine, and ``random`` again on the current RTL before their rows named the proofs. They
+were not run against ``early_evict``.
 
 Proofs
 ------
@@ -348,13 +343,10 @@ abc ``pdr`` in SymbiYosys, whose structural hashing settles the unchanged logic 
        states and level, which the merge replaces. The victim listing is the same module
        on both sides and is kept as a black box. The m37 script fails on a copy that
        writes the demanded line's state into the next way instead of the owner.
-       Every partition is proved except the merged layouts (``place_set``), so neither
-       row counts as proved.
+       The merged layouts (``place_set``) are the longest partition, several minutes of
+       abc ``pdr``.
 
-The proofs ran with ``PROOF_JOBS`` 1 on a machine with a load average of about 17. m13
-was proved in 204 s (79 CPU seconds). For m37 eqy proved 139 of the 140 partitions in
-about 5 minutes, and m38 had proved 134 when it was stopped. In both the merged layouts
-were not proved: abc ``pdr`` did not finish within the 300 s limit of the script, and the
-induction of the eqy ``sat`` strategy, tried next on m37, ran out of memory at about 8 GB.
-m37 and m38 are therefore waived, and their rows name ``random``. You can run either
-proof by naming its script in the test column.
+m13 was proved in 106 s with ``PROOF_JOBS`` 1 on a machine with a load average of about
+10. m37 and m38 were proved with ``PROOF_JOBS`` 2 in 700 s and 599 s, most of it in abc
+``pdr`` on the merged layouts, which took 678 s alone in an earlier run on a busier
+machine. The scripts give ``pdr`` 1,500 s per partition.

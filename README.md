@@ -195,7 +195,7 @@ and a far latency of 150 cycles.
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), about 10 minutes with `FORMAL_JOBS=3` and the 1,200 s task limit | `make formal` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
-| Mutants (35 rows) | Every row killed or proved equivalent, at most two waived | 32 killed, m13 proved equivalent by eqy, m37 and m38 waived as equivalent with their eqy proofs not closed (Known issues). m35 was killed alone against `dec_stage4_write`, and m13, m37 and m38 were run alone, after the last whole run | `make mutants` (`bash dv/mutants/run.sh <id>` for the rows run alone) |
+| Mutants (35 rows) | Every row killed or proved equivalent, at most two waived | 32 killed, m13, m37 and m38 proved equivalent by eqy, none waived. m35 was killed alone against `dec_stage4_write`, and m13, m37 and m38 were run alone, after the last whole run | `make mutants` (`bash dv/mutants/run.sh <id>` for the rows run alone) |
 | Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before the narrower victim layouts and before structural decisions could overlap | `make synth` |
 | Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46), on the same RTL. `make elab` counts 174 on the current RTL | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint (-341.9 ps before the predictor change), on the RTL before structural decisions could overlap. Not measured on the current RTL | `make synth` |
@@ -259,17 +259,12 @@ been synthesized since.
   the machine, where it needs about 230 CPU seconds alone, so every proof task now has
   1,200 s (Victim Selector Proofs). After these two changes only `make formal` and the m35
   row were run again, not the whole `.ci/run`.
-- m37 and m38 are waived as equivalent without a closed proof. They change the line state
-  and level that `plc_tag_place` writes into the owner's entry of a new layout, which the
-  tag pipeline replaces with the attach unit's copy. They survived `random`, `flush` and
-  `placement_overlap`, and their eqy scripts prove every partition except the merged
-  layouts, where abc `pdr` does not finish within 300 s and the eqy `sat` induction ran
-  out of memory at about 8 GB (Porgy-LLC Mutation Testing, section Proofs). The level that
-  `plc_tag_place` writes there, and its choice between clean and dirty for the demanded
-  line, have no effect on the slice.
 - The whole mutant table has not been run since m37 and m38 were added, m13 became an eqy
-  proof and m35 moved to `dec_stage4_write`. m13 was proved in 204 s on a machine with a
-  load average of about 17.
+  proof and m35 moved to `dec_stage4_write`. The proofs take m13 106 s, and m37 and m38
+  700 s and 599 s with `PROOF_JOBS` 2, most of it in abc `pdr` on the merged layouts of
+  the placement units. The level that `plc_tag_place` writes into the owner's entry of a
+  new layout, and its choice between clean and dirty for the demanded line, have no
+  effect on the slice, because the tag pipeline replaces both with the attach unit's copy.
 - The mutant builds keep every generated file apart, so that ccache serves a mutant from
   its baseline. A whole top-level build in that form takes about three times the CPU time
   of the grouped build of `make test` (about 1,400 CPU seconds, extrapolated from its first
