@@ -77,6 +77,7 @@ module tb;
   logic [MSHRS-1:0] busy;
   logic far_forward;
   cam_query_t hold_check;
+  cam_query_t release_query;
   logic hold_check_failed;
   cam_query_t s4_query;
   logic s4_failed;
@@ -1082,8 +1083,13 @@ module tb;
               end
             end
             if (at >= 0) begin
+              int unsigned key;
+              key = mm[m].held_keys[at];
               hold_release = 1'b1;
               hold_release_mshr = MSHR_W'(m);
+              release_query = key >= SB_LINES ?
+                  '{sb: sb_of(mm[m].op.nb_tag, mm[m].op.set), line: LINE_W'(key - SB_LINES)} :
+                  '{sb: sb_of(mm[m].op.tag, mm[m].op.set), line: LINE_W'(key)};
               if (!op_ready[m]) early_releases++;
               mm[m].held_keys.delete(at);
             end
@@ -1194,7 +1200,7 @@ module tb;
         void'(repair_queue.pop_front());
         void'(repair_due.pop_front());
       end
-      hold_check = '0;
+      hold_check = hold_release ? release_query : '0;
       s4_query   = '0;
 
       // Near side: ready, move data returns, move-buffer reads
