@@ -60,13 +60,15 @@ def summary(path):
     return slacks, unrouted, ports
 
 
-# Read the port clock latency set by pnr_cts.tcl
+# Read the port clock latencies set by pnr_cts.tcl
 def port_latency(path):
+    pattern = (r"^pnr: clk_in latency (-?[\d.]+) ps early, (-?[\d.]+) ps late, "
+               r"clk_out latency (-?[\d.]+) ps")
     for line in read_lines(path):
-        match = re.match(r"^pnr: clk_io latency (-?[\d.]+) ps", line)
+        match = re.match(pattern, line)
         if match:
-            return float(match.group(1))
-    raise ReportError(f"{path} gives no clk_io latency")
+            return tuple(float(value) for value in match.groups())
+    raise ReportError(f"{path} gives no port clock latency")
 
 
 # Find port bits that lack a minimum or maximum port delay
@@ -157,7 +159,8 @@ def main():
     work = Path(sys.argv[1])
     columns = [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
     print("pnr: unit, size, cells, macros, area (um2), worst slack (ps) "
-          + ", ".join(columns) + ", DRC, unrouted, port clock latency (ps)")
+          + ", ".join(columns) + ", DRC, unrouted, "
+          "port clock latency (ps) clk_in early/late and clk_out")
     status = 0
     for spec in sys.argv[2:]:
         try:
@@ -168,10 +171,11 @@ def main():
             continue
         slacks = " ".join(f"{result['slacks'][(corner, check)]:.1f}"
                           for corner in CORNERS for check in CHECKS)
+        latency = "{:.1f}/{:.1f} {:.1f}".format(*result["latency"])
         verdict = "PASS" if not result["failures"] else "FAIL, " + ", ".join(result["failures"])
         print(f"pnr: {result['unit']} ({result['size']}) {result['cells']} {result['macros']} "
               f"{result['area']:.1f} {slacks} {result['drc']} {result['unrouted']} "
-              f"{result['latency']:.1f}: {verdict}")
+              f"{latency}: {verdict}")
         for port in result["missing"][:10]:
             print(f"pnr:   no port delay on {port}")
         for path in result["paths"]:
