@@ -54,9 +54,11 @@ def cell_counts(lines):
 
 def worst_slack(lines):
     for line in lines:
-        match = re.match(r"^worst slack max (\S+)$", line)
+        match = re.match(r"^worst slack max (-?\d+(?:\.\d+)?)$", line)
         if match:
             return float(match.group(1))
+        if line.startswith("worst slack max"):
+            fail(f"sta_summary.txt worst setup slack can't be parsed: {line.strip()}")
     fail("sta_summary.txt has no worst setup slack")
 
 
@@ -198,12 +200,19 @@ def main():
             print(f"  {path['slack']:8.1f} {depth(path):3d}  {owner(path['end'])}  "
                   f"{path['start']}  ->  {path['end']}")
 
-    # Fail on missing constraints
+    # Fail on negative slack and missing constraints
+    failures = []
     if problems:
         print("constraint problems:")
         for line in problems:
             print(f"  {line}")
+        failures.append("constraint problems")
+    if slack < 0:
+        failures.append(f"worst setup slack {slack:.1f} ps")
+    if failures:
+        print(f"report: FAIL, {', '.join(failures)}")
         sys.exit(1)
+    print("report: PASS")
 
 
 if __name__ == "__main__":
