@@ -62,6 +62,55 @@ def worst_slack(lines):
     fail("sta_summary.txt has no worst setup slack")
 
 
+RESET_CHECK = re.compile(r"^(recovery|removal) (\S+) (-?\d+(?:\.\d+)?) (\S+) (\S+)$")
+
+
+# Read the reset tree budget and its recovery and removal slack per corner
+def reset_checks(lines):
+    if lines == ["reset none"]:
+        return None
+    reset = {"checks": {}}
+    for number, line in enumerate(lines, 1):
+        match = RESET_CHECK.match(line)
+        if match:
+            check, corner, slack, start, end = match.groups()
+            reset["checks"][(check, corner)] = (float(slack), start, end)
+            continue
+        match = re.match(r"^(recovery|removal) (\S+) none$", line)
+        if match:
+            fail(f"sta_reset.txt has no {match.group(1)} path at {match.group(2)}")
+        match = re.match(r"^reset source (.+)$", line)
+        if match:
+            reset["source"] = match.group(1)
+            continue
+        match = re.match(r"^reset tree (\d+) sinks (\d+)$", line)
+        if match:
+            reset["tree"], reset["sinks"] = int(match.group(1)), int(match.group(2))
+            continue
+        match = re.match(r"^reset budget (-?[\d.]+) (-?[\d.]+) slew (-?[\d.]+)$", line)
+        if match:
+            reset["budget"] = tuple(float(value) for value in match.groups())
+            continue
+        match = re.match(r"^reset pins checked (\d+)$", line)
+        if match:
+            reset["pins"] = int(match.group(1))
+            continue
+        fail(f"sta_reset.txt line {number} can't be parsed: {line.strip()}")
+    for key in ("source", "tree", "budget", "pins"):
+        if key not in reset:
+            fail(f"sta_reset.txt has no reset {key}")
+    if reset["pins"] == 0:
+        fail("sta_reset.txt lists no reset pin with a recovery or removal check")
+    corners = sorted({corner for _, corner in reset["checks"]})
+    for corner in corners:
+        for check in ("recovery", "removal"):
+            if (check, corner) not in reset["checks"]:
+                fail(f"sta_reset.txt has no {check} slack at {corner}")
+    if not corners:
+        fail("sta_reset.txt has no recovery or removal slack")
+    return reset
+
+
 UNIT = re.compile(r"^(\S+) cells (\d+) flops (\d+) macros (\d+) slack (-?[\d.]+|none)$")
 
 
@@ -149,6 +198,7 @@ def main():
     worst = paths(read(folder, "sta_paths.txt"))
     failing = [line for line in read(folder, "sta_endpoints.txt") if "VIOLATED" in line]
     units = unit_table(read(folder, "sta_units.txt"), read(folder, "sta_hierarchy.txt"))
+    reset = reset_checks(read(folder, "sta_reset.txt"))
     modules = paths(read(folder, "sta_modules.txt"), "sta_modules.txt")
     if slack < 0 and not failing:
         fail("sta_endpoints.txt lists no failing endpoint, but the worst slack is negative")
@@ -200,8 +250,21 @@ def main():
             print(f"  {path['slack']:8.1f} {depth(path):3d}  {owner(path['end'])}  "
                   f"{path['start']}  ->  {path['end']}")
 
-    # Fail on negative slack and missing constraints
+    # Print recovery and removal of the reset tree
     failures = []
+    if reset is None:
+        print("reset recovery and removal: not checked, the design has no reset synchronizer")
+    else:
+        low, high, slew = reset["budget"]
+        print(f"reset tree from {reset['source']}: {reset['tree']} buffers and inverters, "
+              f"{reset['sinks']} pins at its ends, {reset['pins']} with recovery and removal "
+              f"checks, budget {low:.1f} to {high:.1f} ps at a slew of {slew:.1f} ps")
+        for (check, corner), (check_slack, start, end) in sorted(reset["checks"].items()):
+            print(f"  {check} {corner}: {check_slack:.1f} ps  {start}  ->  {end}")
+            if check_slack < 0:
+                failures.append(f"{check} slack {check_slack:.1f} ps at {corner}")
+
+    # Fail on negative slack and missing constraints
     if problems:
         print("constraint problems:")
         for line in problems:

@@ -1,21 +1,153 @@
 # Post-synthesis timing
 
 set reports $::env(STA_REPORTS)
+set corners $::env(STA_CORNERS)
 
 # Load the netlist
-puts "sta: reading libraries"
-foreach lib $::env(STA_LIB_FILES) {
-  read_liberty $lib
+puts "sta: reading libraries of $corners"
+define_corners {*}$corners
+foreach corner $corners {
+  foreach lib $::env(STA_${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
 }
 puts "sta: reading $::env(STA_NETLIST)"
 read_verilog $::env(STA_NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
-# Time data pins only
-# Recovery and removal checks are left out because the reset tree is not buffered until
-# placement.
-set sta_recovery_removal_checks_enabled 0
+# Budget the reset tree
+# The reset net is not buffered until placement, so everything that the synchronizer's
+# release register reaches through buffers and inverters is timed as the tree it will get.
+# Each pin at the end of the tree sees the release 20 to 1,500 ps after the register's
+# output with a slew of 200 ps, and the register drives one tree buffer (0.58 to 2.6 fF).
+# The clocks are ideal, so the 20 ps are what is left of the shortest tree delay after
+# the clock skew between the synchronizer and a control flop.
+set reset_delay_min 20.0
+set reset_delay_max 1500.0
+set reset_slew 200.0
+set reset_load_min 0.58
+set reset_load_max 2.6
+
+proc names {objects} {
+  set result {}
+  foreach object $objects {
+    lappend result [get_full_name $object]
+  }
+  return $result
+}
+
+set reset_file [open $reports/sta_reset.txt w]
+if {[llength [get_cells -quiet u_reset_sync*]] == 0} {
+  if {$::env(DESIGN_NAME) eq "plc_slice"} {
+    error "no reset synchronizer u_reset_sync in plc_slice"
+  }
+  puts "sta: no reset synchronizer, recovery and removal not checked"
+  puts $reset_file "reset none"
+  set sta_recovery_removal_checks_enabled 0
+} else {
+  # Find the release register
+  set release_net [get_nets -quiet rst_n]
+  if {$release_net eq ""} {
+    error "no net rst_n from the reset synchronizer"
+  }
+  set release {}
+  foreach pin [get_fanin -to $release_net -flat -startpoints_only] {
+    if {[llength [get_ports -quiet [get_full_name $pin]]] > 0} {
+      error "rst_n is reached from port [get_full_name $pin]"
+    }
+    lappend release [get_full_name [get_cells -of_objects $pin]]
+  }
+  set release [lsort -unique $release]
+  if {[llength $release] != 1 || ![string match u_reset_sync* [lindex $release 0]]} {
+    error "rst_n is not driven by one register of the synchronizer: $release"
+  }
+  set release [lindex $release 0]
+  set sources {}
+  foreach pin [get_fanin -to $release_net -flat] {
+    if {[get_full_name [get_cells -of_objects $pin]] eq $release
+        && [get_property $pin direction] eq "output"} {
+      lappend sources $pin
+    }
+  }
+
+  # Collect the tree through buffers and inverters
+  set drivers $sources
+  set tree_arcs {}
+  set sink_arcs {}
+  set tree_pins $sources
+  set sinks {}
+  for {set index 0} {$index < [llength $drivers]} {incr index} {
+    set driver [lindex $drivers $index]
+    set tree_loads {}
+    set sink_loads {}
+    foreach edge [get_timing_edges -from $driver] {
+      set load [get_property $edge to_pin]
+      set cell [get_cells -of_objects $load]
+      set lib_cell [get_lib_cells -quiet -of_objects $cell]
+      if {$lib_cell ne "" && ([get_property $lib_cell is_buffer]
+                              || [get_property $lib_cell is_inverter])} {
+        set output [get_pins -of_objects $cell -filter "direction==output"]
+        lappend tree_loads $load
+        lappend drivers $output
+        lappend tree_arcs [list $load $output]
+        lappend tree_pins $load $output
+      } else {
+        lappend sink_loads $load
+        lappend sinks $load
+        lappend tree_pins $load
+      }
+    }
+    if {[llength $tree_loads] > 0} {
+      lappend tree_arcs [list $driver $tree_loads net]
+    }
+    if {[llength $sink_loads] > 0} {
+      lappend sink_arcs [list $driver $sink_loads]
+    }
+  }
+  puts "sta: reset tree from $release, [expr {[llength $drivers] - [llength $sources]}]\
+    buffers and inverters, [llength $sinks] pins at its ends"
+
+  # Replace the tree's delays by the budget
+  foreach corner $corners {
+    foreach arc $tree_arcs {
+      lassign $arc from to kind
+      if {$kind eq "net"} {
+        set_assigned_delay -scene $corner -net -from $from -to $to 0
+      } else {
+        set_assigned_delay -scene $corner -cell -from $from -to $to 0
+      }
+    }
+    foreach arc $sink_arcs {
+      lassign $arc from to
+      set_assigned_delay -scene $corner -net -min -from $from -to $to $reset_delay_min
+      set_assigned_delay -scene $corner -net -max -from $from -to $to $reset_delay_max
+    }
+    set_assigned_transition -scene $corner $reset_slew $tree_pins
+  }
+  foreach net [lsort -unique [names [get_nets -of_objects $sources]]] {
+    set_load -min -subtract_pin_load $reset_load_min [get_nets $net]
+    set_load -max -subtract_pin_load $reset_load_max [get_nets $net]
+  }
+
+  # Leave the synchronizer's own input untimed
+  # rst_ni is asserted and released asynchronously, and the two register stages take the
+  # release into the clock domain.
+  foreach port [get_ports -quiet rst_ni] {
+    foreach pin [get_fanout -from $port -flat -endpoints_only] {
+      if {![string match u_reset_sync* [get_full_name $pin]]} {
+        error "rst_ni reaches [get_full_name $pin] outside the synchronizer"
+      }
+    }
+    set_false_path -from $port
+  }
+
+  set sta_recovery_removal_checks_enabled 1
+  puts $reset_file "reset source [join [names $sources]]"
+  puts $reset_file "reset tree [expr {[llength $drivers] - [llength $sources]}] sinks [llength $sinks]"
+  puts $reset_file [format "reset budget %.1f %.1f slew %.1f" $reset_delay_min $reset_delay_max \
+                      $reset_slew]
+}
 
 # Check constraints
 puts "sta: checking constraints"
@@ -29,6 +161,32 @@ report_checks -path_delay max -group_path_count 200 -digits 1 -no_line_splits \
   > $reports/sta_paths.txt
 report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end -digits 1 \
   > $reports/sta_endpoints.txt
+
+# Report recovery and removal of the reset tree
+if {$sta_recovery_removal_checks_enabled} {
+  puts "sta: reporting recovery and removal"
+  report_checks -path_group asynchronous -path_delay max -digits 1 -no_line_splits \
+    > $reports/sta_reset_paths.txt
+  report_checks -path_group asynchronous -path_delay min -digits 1 -no_line_splits \
+    >> $reports/sta_reset_paths.txt
+  set checked [find_timing_paths -path_group asynchronous -path_delay max \
+                 -group_path_count 10000000 -endpoint_path_count 1]
+  puts $reset_file "reset pins checked [llength $checked]"
+  foreach corner $corners {
+    foreach {check min_max} {recovery max removal min} {
+      set path [find_timing_paths -path_group asynchronous -path_delay $min_max -scenes $corner \
+                  -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $path] == 0} {
+        puts $reset_file "$check $corner none"
+        continue
+      }
+      puts $reset_file [format "%s %s %.1f %s %s" $check $corner [get_property $path slack] \
+                          [get_full_name [get_property $path startpoint]] \
+                          [get_full_name [get_property $path endpoint]]]
+    }
+  }
+}
+close $reset_file
 
 # Report the worst path into each module instance with failing endpoints
 puts "sta: reporting the worst path of each failing module"

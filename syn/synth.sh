@@ -29,7 +29,9 @@ reports=$(flow_var REPORTS_DIR)
 echo "synth: timing $results/1_2_yosys.v"
 DESIGN_NAME=$(flow_var DESIGN_NAME) \
   SDC_FILE=$(flow_var SDC_FILE) \
-  STA_LIB_FILES=$(flow_var WC_LIB_FILES) \
+  STA_CORNERS="WC BC" \
+  STA_WC_LIB_FILES=$(flow_var WC_LIB_FILES) \
+  STA_BC_LIB_FILES=$(flow_var BC_LIB_FILES) \
   STA_NETLIST=$results/1_2_yosys.v \
   STA_REPORTS=$reports \
   sta -no_splash -exit "$root/syn/sta.tcl" 2>&1 | tee "$reports/sta.log"
