@@ -67,9 +67,9 @@ export PLACE_DENSITY ?= 0.60
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PLC_ROOT)/syn/pnr_cts.tcl
 
-# Repair hold to 20 ps, because the routed parasitics took 3 ps more from a flop-to-port
-# path of the front end that the placement estimate had passed.
-export HOLD_SLACK_MARGIN = 20
+# Repair hold to 50 ps, because the routed parasitics took up to 21.4 ps from flop-to-port
+# paths of the front end and the CSR that the global routing estimate had passed with 20 ps.
+export HOLD_SLACK_MARGIN = 50
 
 # Sign-off figures per corner, read by syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(PLC_ROOT)/syn/pnr_final.tcl
