@@ -99,53 +99,67 @@ bit has no minimum or maximum delay in the final constraints.
 Port timing
 -----------
 
-The port delays of the SDC are taken against ``clk_io``, a virtual clock with the period
-of ``clk``. In the slice, the register on the other side of a unit port is clocked from
-the same tree as the unit, so its edge arrives about one insertion delay after the clock
-source. With ideal clocks (``make synth``, floorplan and placement) the latency of
-``clk_io`` is 0, and the ports are timed exactly as against ``clk``. After clock tree
-synthesis, ``syn/pnr_cts.tcl`` sets the latency of ``clk_io`` to the mean clock arrival at
-the register and macro clock pins of the unit and then runs the flow's timing repair. The
-config skips the repair inside the CTS step, because it would otherwise run before the
-latency is set. Each clock pin counts with the mean of its WC and BC arrival, since one
-latency serves both corners. The CTS log gives the value, and ``syn/pnr_report.py`` prints
-it with the unit's results.
+The SDC times the inputs of a unit against ``clk_in`` and its outputs against ``clk_out``,
+two virtual clocks with the period of ``clk``. In the slice, the register on the other side
+of a unit port is clocked from the same tree as the unit, so its edge arrives about one
+insertion delay after the clock source. With ideal clocks (``make synth``, floorplan and
+placement) both port clocks have no latency, and the ports are timed exactly as against
+``clk``. After clock tree synthesis, ``syn/pnr_cts.tcl`` takes the mean clock arrival over
+the register and macro clock pins of the unit at each corner, gives the port clocks the
+latencies below and then runs the flow's timing repair. The config skips the repair inside
+the CTS step, because it would otherwise run before the latencies are set, and against an
+ideal port clock every input that reaches a register or a macro through one buffer fails
+hold by about the insertion delay.
 
-Against the ideal edge, every input that reaches a register or a macro through one buffer
-failed hold by about the insertion delay. In the front end this was the 576 write-data
-and strobe inputs, which drive the ``wdata_in`` pins of the ``fakeregfile_32x46`` macros
-of ``u_wdb`` directly. The macro Liberty asks for 50 ps of hold on these pins, and the
-clock reached them 131 ps (BC) to 188 ps (WC) after the source, so the repair ran out of
-buffers (RSZ-0060) after 1,464 of them with -95.1 ps left. The same offset left the
-asynchronous reset pins up to 109 ps short of their removal time. With the port clock at the
-unit's latency (144.6 ps), the repair after clock tree synthesis needed 12 hold buffers.
+.. list-table::
+   :header-rows: 1
 
-Hold is repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``). Without it, a flop-to-port
-path of the front end passed after global routing and ended at -3.0 ps at BC with the
-routed parasitics. With the margin, the front end took 494 hold buffers after clock tree
-synthesis and 72 after global routing, and the far scheduler 715 and 821. The repair after
-global routing of the far scheduler ran for 45 minutes.
+   * - Port clock
+     - Early latency (launch of hold checks, capture of setup checks)
+     - Late latency (launch of setup checks, capture of hold checks)
+   * - ``clk_in``
+     - Mean BC arrival
+     - Mean WC arrival
+   * - ``clk_out``
+     - Midpoint of the two means
+     - Midpoint of the two means
 
-Note that one latency is pessimistic at both corners. At BC the unit's own registers are
-clocked earlier than the mean, so a register that drives an output port through a
-buffer or two loses about half the WC to BC spread of the tree from its hold slack. In
-the front end the clock reached such a register 82.0 ps after the source at BC, against a
-port clock of 144.6 ps, and the routed path from ``pipe_req_o[46]`` to its port ended at
-+0.6 ps, so the routed wires took about 19 ps of the margin. In the far scheduler
-every endpoint that the log of the repair after global routing shows is an output port
-(``m_far_wdata_o``, ``m_far_awaddr_o``, ``b_idx_o``), with -38.0 ps at the start.
+OpenSTA applies the early latency of a port clock to every hold launch and the late
+latency to every setup launch, at both corners. This was checked on a small netlist with
+two corners. Input hold at BC is therefore timed against a driving register that launches
+at the unit's mean BC insertion delay, and input setup at WC against one that launches at
+the mean WC insertion delay. Input hold at WC and input setup at BC are pessimistic by the
+whole corner spread of the tree.
 
-Because every unit is timed against the port delays of the SDC (20% of the cycle on each
-side), a path that crosses units is checked only by ``make synth``. The worst path of that run,
-from the tag pipeline into the predictor, is not seen here.
+For outputs the mid latency is pessimistic by about half the corner spread for hold at BC
+and for setup at WC, because the unit's own registers launch earlier than the far-side edge
+at BC and later at WC. It is optimistic by the same amount for hold at WC and setup at BC.
+These two checks are covered by the other two, because the same path is slower at WC
+against the same port delay.
 
-Three units ran to completion in ``make pnr``, and all three meet every criterion.
+The minimum input delay is 32 ps, the fastest clock-to-output of an ASAP7 flip-flop. This
+is the falling CLK to QN arc of ``DFFHQNx1_ASAP7_75t_R`` in the BC library at the smallest
+slew (5 ps) and load (0.72 fF) of its table, 32.2 ps. The RAM macros take 218 ps. The
+minimum output delay is 0, and the maximum input and output delays are 20% of the cycle.
+The CTS log gives the latencies, and ``syn/pnr_report.py`` prints them with the unit's
+results.
+
+Hold is repaired to a margin of 50 ps (``HOLD_SLACK_MARGIN``), because the last repair runs
+after global routing and the routed wires take time from paths that it passed. With a
+20 ps margin, flop-to-port paths of the front end and the CSR ended at -1.4 ps and -0.3 ps
+at BC after detailed routing.
+
+Because every unit is timed against the port delays of the SDC, a path that crosses units,
+and the reset net from the synchronizer, is checked only by ``make synth`` (Slice timing).
+
+Three units have been laid out with these port clocks in one ``make pnr`` run
+(``PNR_JOBS=3``, ``NUM_CORES=2``), and all three meet every criterion. Every unit is at 64
+sets, and every run ended with no DRC violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Size
      - Cells
      - Macros
      - Standard cell area (µm²)
@@ -153,51 +167,100 @@ Three units ran to completion in ``make pnr``, and all three meet every criterio
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-     - DRC
-     - Unrouted nets
+     - ``clk_in`` early and late latency (ps)
+     - ``clk_out`` latency (ps)
    * - Set chain
-     - 64 sets
-     - 4,694
+     - 4,802
      - 0
-     - 531.4
-     - +1,525.8
-     - +9.3
-     - +2,004.8
-     - +24.6
-     - 0
-     - 0
+     - 539.3
+     - +1,359.8
+     - +59.5
+     - +1,841.4
+     - +33.0
+     - 83.9, 167.9
+     - 125.9
    * - CSR
-     - 64 sets
-     - 12,556
+     - 12,196
      - 0
-     - 1,446.6
-     - +1,383.0
-     - +13.0
-     - +1,620.9
-     - +17.7
-     - 0
-     - 0
+     - 1,420.5
+     - +1,341.8
+     - +67.1
+     - +1,603.0
+     - +27.6
+     - 100.6, 169.3
+     - 134.9
    * - Front end
-     - 64 sets
-     - 7,852
+     - 10,946
      - 13
-     - 751.0
-     - +1,170.8
-     - +38.7
-     - +1,522.8
-     - +0.6
-     - 0
-     - 0
-
+     - 976.7
+     - +1,124.1
+     - +71.1
+     - +1,469.9
+     - +28.3
+     - 105.7, 183.6
+     - 144.7
 
 The cells after layout include the tap cells and the clock, hold and repair buffers that
-the flow adds.
+the flow adds. In all three units the worst hold path at BC runs from a register to an
+output port (``grp_go_o[0]``, ``maint_lo_o[2]`` and ``wr_drained_o``). Paths from input ports into
+registers and macros have at least +39.2 ps of hold slack at BC, the worst slack of all
+paths into registers and macros of the front end.
 
-The front end took 2 h 44 min on the shared machine, 1 h 26 min of it in detailed routing,
-which peaked at 5.2 GB. Its port clock latency was 144.6 ps, and that of the far
-scheduler 305.1 ps. The far scheduler was still in detailed routing after 3 h 10 min and
-has no routed figures yet. The hold queue, the predictor and the seven units past 40,000
-cells were not run, so they have no layout figures.
+The three runs took 11 minutes (set chain), 25 minutes (CSR) and 28 minutes (front end)
+on the shared machine. Detailed routing of the front end took 22 minutes and peaked at
+3.9 GB. The far scheduler, the hold queue, the predictor and the seven units past 40,000
+cells have not been laid out with these constraints, so they have no layout figures.
+
+Slice timing
+============
+
+``make synth`` times the synthesized netlist of the whole slice with OpenSTA at the slow
+(WC) and the fast (BC) corner, with ideal clocks and without wires. It reports the worst
+setup slack over both corners, each unit's worst setup slack, and the recovery and removal
+slack of the reset tree, and ``syn/report.py`` fails when any of them is negative or
+missing, or when the constraint check lists a problem. Hold is not checked, because the
+hold buffers are added in the layout.
+
+The reset synchronizer (``u_reset_sync``) asserts ``rst_n`` as soon as ``rst_ni`` falls and
+releases it two clock edges after ``rst_ni`` rises. ``rst_ni`` is a false path into the
+synchronizer, and ``syn/sta.tcl`` fails if it reaches anything else. The release register
+drives the asynchronous reset pins of every control flop in the slice, and the net is not
+buffered until placement. ``syn/sta.tcl`` finds the register from the net ``rst_n``,
+follows it through every buffer and inverter, and replaces the delays of that net by the
+budget below. Every pin where it ends, an asynchronous reset or a data input, sees the
+release that much after the register's output. The recovery check then shows that the
+release reaches every control flop in time for the next edge, and the removal check that
+it reaches none of them within its removal time after the edge that released it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Budget
+     - Value
+     - Reason
+   * - Longest delay from the release register to a reset pin
+     - 1,500 ps
+     - About twice the longest reset tree of the unit layouts, 783 ps at WC in the front end
+   * - Shortest delay from the release register to a reset pin
+     - 20 ps
+     - The reset trees of the unit layouts took at least 73 ps at BC, and their clocks
+       arrived within 33 ps of each other, which leaves 40 ps with ideal clocks
+   * - Slew at a reset pin
+     - 200 ps, at both corners
+     - Above the largest slew of the unit layouts, 182 ps at WC in the front end
+   * - Load of the release register
+     - 0.58 fF for removal, 2.6 fF for recovery
+     - One tree buffer, from ``BUFx2`` to ``BUFx24``
+
+The unit figures were read with OpenSTA from the clock tree results of the ``make pnr``
+runs below (``4_cts.odb``, placement parasitics), where ``rst_ni`` is a port that the flow
+buffers and repairs for removal. The budget is a requirement on the layout of the whole
+slice, which is not run. Its reset tree must reach every pin within 1,500 ps at WC with
+slews of at most 200 ps, and its shortest delay must exceed the clock skew between the
+synchronizer and any control flop by 20 ps at BC.
+
+``make synth`` has not yet been run to the end with these checks, so the reset budget has
+not been checked on the slice netlist (README, Known issues).
 
 Gate-level checks
 =================

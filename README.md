@@ -85,7 +85,7 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make formal` | SymbiYosys proofs of the victim selector, stage by stage and as a whole, and two cover tasks, `FORMAL_JOBS` at a time |
 | `make mutants` | The mutant table (33 rows), each row run against its own test |
 | `make model` | Murphi ordering models, outside CI |
-| `make synth` | ASAP7 synthesis, one module at a time, slow-corner timing and a table of cells, flip-flops, macros and worst slack per unit, outside CI |
+| `make synth` | ASAP7 synthesis, one module at a time, setup timing at the slow and fast corners, recovery and removal of the reset tree against its budget, and a table of cells, flip-flops, macros and worst slack per unit. Fails on negative slack, outside CI |
 | `make gls` | Runs one top-level test (`smoke`, seed 1) on the synthesized 64-set netlist in Verilator, outside CI |
 | `make xcheck` | Starts the 64-set netlist from X in Icarus Verilog and checks that every control output is known after reset, outside CI |
 | `make pnr` | ASAP7 layout of each unit at 64 sets, two at a time, and a summary of the results, outside CI |
@@ -205,7 +205,7 @@ and a far latency of 150 cycles.
 | Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
-| Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3 of 13 units finished and meet every criterion (set chain, CSR, front end, whose BC hold slack is +0.6 ps). The far scheduler had not finished routing. The other 9 units were not run (Layout and Gate-Level Runs) | `make pnr` |
+| Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3 of 13 units laid out, and all 3 meet every criterion: set chain, CSR and front end, with a worst hold slack of +33.0, +27.6 and +28.3 ps at BC. The other 10 units have no layout figures (Layout and Gate-Level Runs) | `make pnr` |
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
 | `.ci/run`, 8 cores | About 30 minutes | 76 minutes, with two layouts on the machine (lint 3, test 42, coverage 0.4, mutants 30, with formal 19 and elab 11 beside them). The run failed on m35 and on a proof time-out, both handled since (Known issues) | `.ci/run` |
@@ -393,19 +393,17 @@ been synthesized since.
   of virtual memory, was still compiling after 15 minutes and was stopped, with 6.5 GB in
   use after 4 minutes. `tb_xcheck` was checked against a stub of `plc_slice` that
   drives X on two outputs, and it printed both and failed.
-- Only the set chain, the CSR and the front end have been laid out to completion
-  (`make pnr`). On the shared machine their runs took about 55 minutes, 110 minutes and
-  2 h 44 min. The far scheduler was still in detailed routing after 3 h 10 min, so it has
-  no routed figures. The hold queue, the predictor and the seven units past 40,000 cells
-  have not been run. They are expected to need hours each, and the victim selector
-  (60,348 cells) has no smaller build option.
-- The front end passes hold at BC by only +0.6 ps, on the path from the `pipe_req_o[46]`
-  register to its port. The port clock carries one latency for both corners (the mean
-  of the WC and BC insertion delay), so at BC every register that drives an output port
-  is timed against a far-side edge about half the tree's corner spread too late. This
-  is pessimistic, but it puts hundreds of hold buffers on the output ports (821 in the far
-  scheduler after global routing alone), and the 20 ps repair margin is mostly used up by
-  the routed wires.
+- Only the set chain, the CSR and the front end have been laid out (`make pnr`), in 11,
+  25 and 28 minutes on the shared machine. The far scheduler, the hold queue, the
+  predictor and the seven units past 40,000 cells have no layout figures. They are expected
+  to need hours each (an earlier far scheduler run was still in detailed routing after
+  3 h 10 min), and the victim selector (60,348 cells) has no smaller build option.
+- In every laid-out unit the worst hold path at BC runs from a register to an output port
+  (+27.6 to +33.0 ps). Outputs are timed against `clk_out`, whose one latency is the
+  midpoint of the BC and WC insertion delays, so at BC a register that drives an output
+  port is timed against a far-side edge about half the tree's corner spread too late. This
+  is pessimistic, but it puts hold buffers on the output ports, and the routed wires took
+  up to 22.4 ps of the 50 ps repair margin.
 - `make synth` has not been run to the end on the current RTL. The run on the first
   version of the RTL with overlapping structural decisions was stopped in abc after
   2 h 6 min, when Yosys had reached 3.5 GB and the machine had 2.5 GB left. The synthesis
