@@ -73,14 +73,12 @@ if {[llength [get_cells -quiet u_reset_sync*]] == 0} {
 
   # Collect the tree through buffers and inverters
   set drivers $sources
-  set tree_arcs {}
-  set sink_arcs {}
+  set tree_edges {}
+  set sink_edges {}
   set tree_pins $sources
   set sinks {}
   for {set index 0} {$index < [llength $drivers]} {incr index} {
     set driver [lindex $drivers $index]
-    set tree_loads {}
-    set sink_loads {}
     foreach edge [get_timing_edges -from $driver] {
       set load [get_property $edge to_pin]
       set cell [get_cells -of_objects $load]
@@ -88,40 +86,35 @@ if {[llength [get_cells -quiet u_reset_sync*]] == 0} {
       if {$lib_cell ne "" && ([get_property $lib_cell is_buffer]
                               || [get_property $lib_cell is_inverter])} {
         set output [get_pins -of_objects $cell -filter "direction==output"]
-        lappend tree_loads $load
         lappend drivers $output
-        lappend tree_arcs [list $load $output]
+        lappend tree_edges $edge {*}[get_timing_edges -from $load -to $output]
         lappend tree_pins $load $output
       } else {
-        lappend sink_loads $load
+        lappend sink_edges $edge
         lappend sinks $load
         lappend tree_pins $load
       }
-    }
-    if {[llength $tree_loads] > 0} {
-      lappend tree_arcs [list $driver $tree_loads net]
-    }
-    if {[llength $sink_loads] > 0} {
-      lappend sink_arcs [list $driver $sink_loads]
     }
   }
   puts "sta: reset tree from $release, [expr {[llength $drivers] - [llength $sources]}]\
     buffers and inverters, [llength $sinks] pins at its ends"
 
   # Replace the tree's delays by the budget
-  foreach corner $corners {
-    foreach arc $tree_arcs {
-      lassign $arc from to kind
-      if {$kind eq "net"} {
-        set_assigned_delay -scene $corner -net -from $from -to $to 0
-      } else {
-        set_assigned_delay -scene $corner -cell -from $from -to $to 0
-      }
+  # The arcs are set edge by edge, because set_assigned_delay searches the driver's edges
+  # once for every load and takes hours on a net of 49,000 pins.
+  proc assign_delay {edge scene min_max delay} {
+    foreach arc [$edge timing_arcs] {
+      sta::set_arc_delay $edge $arc $scene $min_max [sta::time_ui_sta $delay]
     }
-    foreach arc $sink_arcs {
-      lassign $arc from to
-      set_assigned_delay -scene $corner -net -min -from $from -to $to $reset_delay_min
-      set_assigned_delay -scene $corner -net -max -from $from -to $to $reset_delay_max
+  }
+  foreach corner $corners {
+    set scene [sta::find_scene $corner]
+    foreach edge $tree_edges {
+      assign_delay $edge $scene min_max 0
+    }
+    foreach edge $sink_edges {
+      assign_delay $edge $scene min $reset_delay_min
+      assign_delay $edge $scene max $reset_delay_max
     }
     set_assigned_transition -scene $corner $reset_slew $tree_pins
   }
