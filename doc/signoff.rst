@@ -224,7 +224,7 @@ hold buffers are added in the layout.
 The reset synchronizer (``u_reset_sync``) asserts ``rst_n`` as soon as ``rst_ni`` falls and
 releases it two clock edges after ``rst_ni`` rises. ``rst_ni`` is a false path into the
 synchronizer, and ``syn/sta.tcl`` fails if it reaches anything else. The release register
-drives the asynchronous reset pins of every control flop in the slice, and the net is not
+drives the asynchronous reset and set pins of every control flop in the slice, and the net is not
 buffered until placement. ``syn/sta.tcl`` finds the register from the net ``rst_n``,
 follows it through every buffer and inverter, and replaces the delays of that net by the
 budget below. Every pin where it ends, an asynchronous reset or a data input, sees the
@@ -253,14 +253,29 @@ it reaches none of them within its removal time after the edge that released it.
      - One tree buffer, from ``BUFx2`` to ``BUFx24``
 
 The unit figures were read with OpenSTA from the clock tree results of the ``make pnr``
-runs below (``4_cts.odb``, placement parasitics), where ``rst_ni`` is a port that the flow
+runs above (``4_cts.odb``, placement parasitics), where ``rst_ni`` is a port that the flow
 buffers and repairs for removal. The budget is a requirement on the layout of the whole
 slice, which is not run. Its reset tree must reach every pin within 1,500 ps at WC with
 slews of at most 200 ps, and its shortest delay must exceed the clock skew between the
 synchronizer and any control flop by 20 ps at BC.
 
-``make synth`` has not yet been run to the end with these checks, so the reset budget has
-not been checked on the slice netlist (README, Known issues).
+On the current RTL, ``make synth`` finds the release register ``u_reset_sync.sync_q[1]``,
+one inverter after it and 49,002 pins at the end of the tree, all of them asynchronous
+reset or set pins. Every check of the budget passes, and the run fails on setup (README,
+Known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - WC (ps)
+     - BC (ps)
+   * - Recovery
+     - +1,371.3
+     - +1,434.7
+   * - Removal
+     - +50.3
+     - +20.2
 
 Gate-level checks
 =================

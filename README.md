@@ -196,15 +196,16 @@ and a far latency of 150 cycles.
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), about 10 minutes with `FORMAL_JOBS=3` and the 1,200 s task limit | `make formal` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
 | Mutants (33 rows) | Every row killed, at most two waived | 31 killed, m13 waived as equivalent and m35 waived as not caught by any test (Known issues) | `make mutants` in `.ci/run` |
-| Cell count, whole slice | None stated | 1,209,225 cells, on the RTL before the narrower victim layouts and before structural decisions could overlap | `make synth` |
-| Macro count, whole slice | None stated | 185 (48 fakeram7_256x256, 88 fakeregfile_128x64, 49 fakeregfile_32x46), on the same RTL. `make elab` counts 174 on the current RTL | `make synth` |
-| Worst slack, whole slice | Not negative at 333 MHz | +39.6 ps, no failing endpoint (-341.9 ps before the predictor change), on the RTL before structural decisions could overlap. Not measured on the current RTL | `make synth` |
-| Worst paths, whole slice | None stated | On the same RTL, the tag pipeline's CAM query through the predictor look-up into the history RAM read address, +39.6 ps, 61 logic levels. Next: the MSHR busy flags of the miss engine into the set chain's wait state (+202.8 ps, 56 levels) and the write-back engine's issue state into its far write register (+267.1 ps, 94 levels) | `make synth` |
+| Cell count, whole slice | None stated | 1,328,284 cells | `make synth` |
+| Macro count, whole slice | None stated | 174 (48 fakeram7_256x256, 88 fakeregfile_128x64, 38 fakeregfile_32x46) | `make synth` |
+| Worst slack, whole slice | Not negative at 333 MHz | -728.6 ps over WC and BC (missed), 42,905 failing endpoints: 36,336 in the tag pipeline, 3,601 in the hold queue, 2,752 in the miss engine, 160 in the predictor, 48 in the set chain and 8 in the attach unit | `make synth` |
+| Worst paths, whole slice | None stated | The tag pipeline's `head` register through the attach unit, the hold queue and the miss engine into the set chain's wait state, -728.6 ps, 69 logic levels. Next: the same start into the miss engine's failure records (-661.2 ps, 64 levels), and the hold queue's `release_mshr_o` register into the read address of the predictor's history macros (-433.8 ps, 71 levels) and of the tag macros (-206.3 ps, 78 levels) | `make synth` |
 | Footprint predictor alone | Not negative at 333 MHz | 14,037 cells (20 fakeregfile_128x64), worst slack +1,530.8 ps (`lookup_valid_i` to the history RAM read address) | `syn/synth.sh` with `DESIGN_NAME=plc_predictor` |
 | Response scheduler alone | Not negative at 333 MHz | 100,881 cells (16 fakeregfile_128x64), worst slack +567.2 ps (the read order pick from `head_q` through the issue into `busy_q`) | `syn/synth.sh` with `DESIGN_NAME=plc_resp_sched` |
 | Attached reads alone | Not negative at 333 MHz | 60,456 cells (16 fakeregfile_128x64), worst slack +1,089.8 ps (an input path from `hold_req_i` to `pass_valid_o`) | `syn/synth.sh` with `DESIGN_NAME=plc_attach` |
 | Victim selector alone, `TAGS` 8 | Not negative at 333 MHz | 60,348 cells, worst slack +1,336.4 ps | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` |
 | Victim selector alone, `TAGS` 16 | Not negative at 333 MHz | 253,622 cells, worst slack +745.4 ps (an input path of the block-miss sort) | `syn/synth.sh` with `DESIGN_NAME=plc_victim_sel` and `VERILOG_DEFINES=-DPLC_TAGS=16` |
+| Reset release, whole slice | Not negative at 333 MHz | Recovery +1,371.3 ps at WC, removal +20.2 ps at BC and +50.3 ps at WC, at all 49,002 asynchronous reset and set pins, against the reset tree budget (Layout and Gate-Level Runs, section Slice timing) | `make synth` |
 | Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3 of 13 units laid out, and all 3 meet every criterion: set chain, CSR and front end, with a worst hold slack of +33.0, +27.6 and +28.3 ps at BC. The other 10 units have no layout figures (Layout and Gate-Level Runs) | `make pnr` |
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
@@ -215,31 +216,26 @@ and a far latency of 150 cycles.
 | Cover points of Porgy-LLC Test Plan | Every point reached | 71 of 72 reached, `cp_placement_run_every_resident` listed as unreachable | As above |
 
 
-The table below gives each unit of that `make synth` run, timed at the slow corner with
-the tag, history and buffer arrays as macros. The slack of a unit is the worst setup slack
-of the paths that end in it. The run was made on the RTL before structural decisions
-could overlap, and the current RTL has not been synthesized to the end (Known issues).
+The table below gives each unit of that `make synth` run on the current RTL, with the tag,
+history and buffer arrays as macros. The slack of a unit is the worst setup or recovery
+slack, over WC and BC, of the paths that end in it.
 
-| Unit | Cells | Flip-flops | Macros | Worst setup slack (ps) |
+| Unit | Cells | Flip-flops | Macros | Worst slack (ps) |
 | --- | --- | --- | --- | --- |
-| Tag pipeline | 424,400 | 43,159 | 48 | +359.2 |
-| Miss engine | 234,621 | 28,217 | 12 | +292.8 |
-| Write-back engine | 178,120 | 18,347 | 40 | +267.1 |
-| Response scheduler | 101,197 | 14,308 | 16 | +392.1 |
-| Near scheduler | 76,910 | 6,058 | 0 | +1,060.6 |
-| Victim selector | 61,913 | 1,762 | 0 | +1,122.4 |
-| Attach unit | 60,531 | 9,262 | 16 | +472.4 |
-| Hold queue | 23,367 | 3,646 | 0 | +683.9 |
-| Far scheduler | 16,130 | 2,401 | 20 | +480.7 |
-| Footprint predictor | 13,825 | 1,215 | 20 | +39.6 |
-| CSR | 8,453 | 1,330 | 0 | +1,794.2 |
-| Set chain | 5,714 | 608 | 0 | +202.8 |
-| Front end | 4,001 | 544 | 13 | +676.6 |
+| Tag pipeline | 486,981 | 49,512 | 48 | -206.3 |
+| Miss engine | 249,889 | 29,240 | 12 | -661.2 |
+| Write-back engine | 206,792 | 19,719 | 29 | +264.6 |
+| Response scheduler | 101,576 | 14,308 | 16 | +129.8 |
+| Near scheduler | 79,242 | 6,059 | 0 | +898.5 |
+| Attach unit | 67,892 | 10,286 | 16 | -70.6 |
+| Victim selector | 60,906 | 1,761 | 0 | +925.0 |
+| Far scheduler | 21,800 | 3,428 | 20 | +352.2 |
+| Hold queue | 21,544 | 3,839 | 0 | -218.4 |
+| Footprint predictor | 13,793 | 1,215 | 20 | -433.8 |
+| CSR | 8,369 | 1,330 | 0 | +1,371.3 |
+| Set chain | 5,456 | 608 | 0 | -728.6 |
+| Front end | 4,001 | 544 | 13 | +182.5 |
 | Reset synchronizer and top | 43 | 2 | 0 | +1,497.3 |
-
-The near scheduler figures predate its two-operation intake, and the far scheduler figures
-predate its four-entry far write data queue, which adds 1,024 flip-flops. Neither unit has
-been synthesized since.
 
 ## Known issues
 
@@ -350,14 +346,19 @@ been synthesized since.
   because the specification gives no rate. Steps and upstream requests take turns, and a
   walk of 2,048 sets under a request stream that always waits took about 25,000 cycles and
   admitted about 2,050 requests.
-- The worst path of `make synth`, from the tag pipeline's CAM query through the
-  predictor look-up to the read address of the 20 history macros (61 logic levels), has
-  only 39.6 ps of margin at the slow corner, timed without wires. It crosses two
-  units, so `make pnr` does not time it with placed wires either.
-- The overlapped decision path has not been synthesized. It adds a second placement
-  entry with its attach copy, and it puts the history-set compare of the queued update
-  records and the stage 4 condition of a placement on the early lookup path, beside
-  terms that were already there. The hit-first rule at a bank and the hold queue term of
+- `make synth` fails at 333 MHz on the current RTL, which has the overlapped decisions
+  and the far read error answers by acceptance order: -728.6 ps and 42,905 failing
+  endpoints over WC and BC, timed without wires. The worst paths start at the tag
+  pipeline's `head` register or the hold queue's `release_mshr_o` register and end in
+  the set chain, the miss engine, the hold queue and the predictor's and tag pipeline's
+  macros. They cross units, so `make pnr` does not time them. The RTL before the
+  overlapped decisions ended at +39.6 ps, and no run separates the overlapped decisions
+  from the far read error change, which both touch these units. The run took 1 h 11 min
+  in Yosys (3.9 GB at its peak) and 3 minutes in OpenSTA.
+- The overlapped decision path has been synthesized only within the whole slice, so its
+  own depth is not known. It adds a second placement entry with its attach copy, and it
+  puts the history-set compare of the queued update records and the stage 4 condition of
+  a placement on the early lookup path, beside terms that were already there. The hit-first rule at a bank and the hold queue term of
   the head also reach that path, because they decide whether a hit leaves stage 3 and so
   whether stage 2 moves and looks up. The MSHR ready and the block-miss term no longer
   reach it, because a placement can start without its MSHR.
@@ -404,8 +405,3 @@ been synthesized since.
   port is timed against a far-side edge about half the tree's corner spread too late. This
   is pessimistic, but it puts hold buffers on the output ports, and the routed wires took
   up to 22.4 ps of the 50 ps repair margin.
-- `make synth` has not been run to the end on the current RTL. The run on the first
-  version of the RTL with overlapping structural decisions was stopped in abc after
-  2 h 6 min, when Yosys had reached 3.5 GB and the machine had 2.5 GB left. The synthesis
-  figures above are of the RTL before that change, so the worst slack of the current RTL
-  at 333 MHz is not known.
