@@ -100,8 +100,8 @@ if {[llength [get_cells -quiet u_reset_sync*]] == 0} {
     buffers and inverters, [llength $sinks] pins at its ends"
 
   # Replace the tree's delays by the budget
-  # The arcs are set edge by edge, because set_assigned_delay searches the driver's edges
-  # once for every load and takes hours on a net of 49,000 pins.
+  # The arcs are set edge by edge, because set_assigned_delay searches all edges of the
+  # driver for every load, which grows with the square of the fanout.
   proc assign_delay {edge scene min_max delay} {
     foreach arc [$edge timing_arcs] {
       sta::set_arc_delay $edge $arc $scene $min_max [sta::time_ui_sta $delay]
