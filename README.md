@@ -195,7 +195,7 @@ and a far latency of 150 cycles.
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), about 10 minutes with `FORMAL_JOBS=3` and the 1,200 s task limit | `make formal` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
-| Mutants (35 rows) | Every row killed or proved equivalent, at most two waived | 32 killed, m13, m37 and m38 proved equivalent by eqy, none waived. m35 was killed alone against `dec_stage4_write`, and m13, m37 and m38 were run alone, after the last whole run | `make mutants` (`bash dv/mutants/run.sh <id>` for the rows run alone) |
+| Mutants (35 rows) | Every row killed or proved equivalent, at most two waived | 32 killed, m13, m37 and m38 proved equivalent by eqy, none waived | `make mutants` in `.ci/run` |
 | Cell count, whole slice | None stated | 1,328,284 cells | `make synth` |
 | Macro count, whole slice | None stated | 174 (48 fakeram7_256x256, 88 fakeregfile_128x64, 38 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -728.6 ps over WC and BC (missed), 42,905 failing endpoints: 36,336 in the tag pipeline, 3,601 in the hold queue, 2,752 in the miss engine, 160 in the predictor, 48 in the set chain and 8 in the attach unit | `make synth` |
@@ -209,10 +209,10 @@ and a far latency of 150 cycles.
 | Unit layouts at 64 sets | Every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3 of 13 units laid out, and all 3 meet every criterion: set chain, CSR and front end, with a worst hold slack of +33.0, +27.6 and +28.3 ps at BC. The other 10 units have no layout figures (Layout and Gate-Level Runs) | `make pnr` |
 | 64-set netlist, one top-level test | Passes | Not run, the flat Verilator build needs about 40 GB | `make gls` |
 | 64-set netlist from X after reset | Every control output known | Not run to the end, Icarus needs about 21 GB | `make xcheck` |
-| `.ci/run`, 8 cores | About 30 minutes | 76 minutes, with two layouts on the machine (lint 3, test 42, coverage 0.4, mutants 30, with formal 19 and elab 11 beside them). The run failed on m35 and on a proof time-out, both handled since (Known issues) | `.ci/run` |
+| `.ci/run`, 8 cores | About 30 minutes | 29 minutes, passed, with a whole-slice synthesis on the machine (lint 1, test 13, coverage 0.1, mutants 15, with formal 4 and elab 3 beside them) | `.ci/run` |
 | `.ci/run`, 2 cores | Under 100 minutes | Past the target. After 101 minutes lint (3 minutes), test (98, 158 passed, 5 listed known failures) and coverage (0.2) had passed, elab (6) and formal (51, all 54 tasks) had passed beside them, and make mutants was still running. These stages used 179 CPU minutes (test 139, formal 30, elab 3, lint 1.5). Run with `JOBS=2 PAR=2 FORMAL_JOBS=1` and an empty `HOME`, on the RTL before the overlapped decisions | `.ci/run` under `taskset -c 6,7` |
-| Line coverage of `rtl/` | At least 90% | 99.4% (1,684 of 1,694 lines that carry a line point), lowest unit the CSR at 94.9% | `make coverage` over the 200 passing runs of `.ci/run` on 8 cores |
-| Branch coverage of `rtl/` | At least 90% | 99.3% (1,355 of 1,364 branches), lowest unit the victim selector at 97.0% | As above |
+| Line coverage of `rtl/` | At least 90% | 99.4% (1,699 of 1,709 lines that carry a line point), lowest unit the CSR at 94.9% | `make coverage` over the 219 passing runs of `.ci/run` on 8 cores |
+| Branch coverage of `rtl/` | At least 90% | 99.3% (1,365 of 1,374 branches), lowest unit the victim selector at 97.0% | As above |
 | Cover points of Porgy-LLC Test Plan | Every point reached | 71 of 72 reached, `cp_placement_run_every_resident` listed as unreachable | As above |
 
 
@@ -246,20 +246,12 @@ slack, over WC and BC, of the paths that end in it.
   CPU seconds when built alone) and roughly 60 into the 161 runs, and the rest into the
   unit builds, which are now instrumented for coverage too.
   `make formal` used 30 CPU minutes beside it. Even packed perfectly, the stages before
-  the mutants need 90 minutes of two cores. The 8-core figure of 50 minutes predates the
-  split functions, the `-O0` run-once code and the shared mutant baselines, and it was not
-  measured again.
-- The last whole `.ci/run` on 8 cores failed in two stages. Mutant m35 survived
-  `dec_stage4`, and `dec_stage4_write` now kills it (see `dec_stage4` below). The proof task
-  `list_entries` timed out at the 600 s limit while two layouts and a synthesis shared
-  the machine, where it needs about 230 CPU seconds alone, so every proof task now has
-  1,200 s (Victim Selector Proofs). After these two changes only `make formal` and the m35
-  row were run again, not the whole `.ci/run`.
-- The whole mutant table has not been run since m37 and m38 were added, m13 became an eqy
-  proof and m35 moved to `dec_stage4_write`. The proofs take m13 106 s, and m37 and m38
-  700 s and 599 s with `PROOF_JOBS` 2, most of it in abc `pdr` on the merged layouts of
-  the placement units. The level that `plc_tag_place` writes into the owner's entry of a
-  new layout, and its choice between clean and dirty for the demanded line, have no
+  the mutants need 90 minutes of two cores. The 2-core run has not been repeated since the
+  overlapped decisions and the eqy rows of the mutant table were added.
+- The eqy proofs of m37 and m38 take most of the time of `make mutants` on 8 cores (861 s
+  and 1,031 s in the last `.ci/run`, nearly all of it in abc `pdr` on the merged layouts
+  of the placement units). The level that `plc_tag_place` writes into the owner's entry
+  of a new layout, and its choice between clean and dirty for the demanded line, have no
   effect on the slice, because the tag pipeline replaces both with the attach unit's copy.
 - The mutant builds keep every generated file apart, so that ccache serves a mutant from
   its baseline. A whole top-level build in that form takes about three times the CPU time
@@ -391,6 +383,9 @@ slack, over WC and BC, of the paths that end in it.
   mode would hold one unit at a time, but it refuses `--timing`, which the testbench
   needs. `dv/gls/run_gls.sh` was checked only with the RTL (with `SYNTHESIS` defined, so
   the RAM macro models are used) in place of the netlist, where `smoke` passed.
+- `make gls` and `make xcheck` make their netlist with `syn/synth.sh`, which fails on
+  negative setup slack. Their first build therefore stops after the netlist is written,
+  and only a second call runs the check on it.
 - `make xcheck` has not been run on the 64-set netlist. Icarus Verilog took about 17 KB
   per cell to compile 112,340 cells with the ASAP7 cell models (1.9 GB), which would be
   about 21 GB for the 64-set netlist. One `make xcheck` on that netlist, limited to 8 GB
