@@ -52,8 +52,9 @@ is written in SystemVerilog for ASAP7 at 333 MHz.
   once and the layout finished by a placement unit while requests to the new footprint
   lines attach to it.
 - Reads that wait on a line being fetched are answered from the far read buffer as soon
-  as that line arrives, without waiting for the rest of the fill, and other held
-  requests are released as soon as their own line is placed.
+  as that line arrives, without waiting for the rest of the fill, unless an older miss of
+  an evicted residency still fetches the same line. Other held requests are released as
+  soon as their own line is placed.
 - Far read errors answered SLVERR on the failed line and repaired by an ordered step that
   evicts the super-block.
 - Per-row batching on the near port with a programmable run limit.
