@@ -348,9 +348,11 @@ slack, over WC and BC, of the paths that end in it.
   pipeline's `head` register or the hold queue's `release_mshr_o` register and end in
   the set chain, the miss engine, the hold queue and the predictor's and tag pipeline's
   macros. They cross units, so `make pnr` does not time them. The RTL before the
-  overlapped decisions ended at +39.6 ps, and no run separates the overlapped decisions
-  from the far read error change, which both touch these units. The run took 1 h 11 min
-  in Yosys (3.9 GB at its peak) and 3 minutes in OpenSTA.
+  overlapped decisions ended at +39.6 ps. The same `make synth` on the RTL just before the
+  far read error answers by acceptance order ended at -898.7 ps with 43,917 failing
+  endpoints and the same worst path (from `head` into the set chain's wait state, 63
+  levels), so the failure comes from the overlapped decisions. The run on the current
+  RTL took 1 h 11 min in Yosys (3.9 GB at its peak) and 3 minutes in OpenSTA.
 - The overlapped decision path has been synthesized only within the whole slice, so its
   own depth is not known. It adds a second placement entry with its attach copy, and it
   puts the history-set compare of the queued update records and the stage 4 condition of
