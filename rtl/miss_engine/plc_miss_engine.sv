@@ -20,6 +20,8 @@ module plc_miss_engine
     output cam_result_t                    cam_result_o,
     input  logic                           hold_insert_i,
     input  logic          [    MSHR_W-1:0] hold_insert_mshr_i,
+    input  logic                           s4_take_i,
+    input  logic          [    MSHR_W-1:0] s4_take_mshr_i,
     input  logic                           hold_look_valid_i,
     input  logic          [    MSHR_W-1:0] hold_look_mshr_i,
     input  cam_query_t                     hold_look_i,
@@ -413,9 +415,12 @@ module plc_miss_engine
     end
   end
 
-  // Finish idle MSHRs. A lookup hit that has not reached the hold queue yet does not hold
-  // the MSHR back: the tag pipeline sends such a request as a hit once the MSHR is gone,
-  // because waiting for it here can deadlock against a full hold queue.
+  // Finish idle MSHRs
+  // A held request in stage 4 keeps its MSHR only in the cycle the hold path takes it, which
+  // s4_take_i gives from registers so that the insert decision stays off this path. A
+  // hand-off inserts only for an MSHR that has not reported op_ready yet. A lookup hit that
+  // waits for a full hold queue does not hold the MSHR back: the tag pipeline sends it as a
+  // hit once the MSHR is gone, because waiting for it here can deadlock.
   logic [MSHRS-1:0] finish;
   logic [MSHRS-1:0] chain_done;
   logic [MSHRS-1:0] chained_q;
@@ -423,7 +428,7 @@ module plc_miss_engine
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       finish[m] = busy_q[m] && op_ready_q[m] && held_q[m] == '0 &&
-          !(hold_insert_i && hold_insert_mshr_i == MSHR_W'(m));
+          !(s4_take_i && s4_take_mshr_i == MSHR_W'(m));
     end
   end
 
@@ -487,6 +492,7 @@ module plc_miss_engine
   `PLC_ASSERT(a_place_alone, place_valid_i |-> !(alloc && !mshr_defer_i))
   `PLC_ASSERT(a_go_placed, (chain_mshr_go_i & busy_q & ~placed_q) == '0)
   `PLC_ASSERT(a_hit_only_live, cam_query_valid_i |-> (cam_hit & ~busy_q) == '0)
+  `PLC_ASSERT(a_insert_unfinished, hold_insert_i |-> !finish[hold_insert_mshr_i])
   `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
   `PLC_ASSERT(a_chained_ready, (chained_q & busy_q & ~op_ready_q) == '0)
   `PLC_ASSERT(a_retire_chained, (retire & ~(chained_q | chain_done)) == '0)

@@ -27,6 +27,8 @@ module plc_tag_pipe
     output fail_resp_t                  fail_o,
     output cam_query_t                  s4_query_o,
     input  logic                        s4_failed_i,
+    output logic                        s4_held_o,
+    output logic          [ MSHR_W-1:0] s4_held_mshr_o,
     output logic                        full_valid_o,
     output cam_query_t                  full_o,
     // repair steps
@@ -945,6 +947,8 @@ module plc_tag_pipe
   assign s4_holding = s4_valid_q && s4_hold;
   assign s4_error = !s4_req_q.full && (s4_req_q.failed || s4_failed_i);
   assign s4_query_o = '{sb: s4_req_q.sb, line: s4_req_q.line};
+  assign s4_held_o = s4_valid_q && s4_hold_q;
+  assign s4_held_mshr_o = s4_req_q.mshr;
 
   always_comb begin
     near_valid_o = s4_valid_q && !s4_hold && !s4_error;

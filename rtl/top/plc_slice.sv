@@ -281,6 +281,8 @@ module plc_slice
   fail_resp_t s4_fail;
   cam_query_t s4_query;
   logic s4_failed;
+  logic s4_held;
+  logic [MSHR_W-1:0] s4_held_mshr;
   logic full_valid;
   cam_query_t full_line;
   cam_query_t hold_check;
@@ -439,6 +441,8 @@ module plc_slice
       .fail_o             (s4_fail),
       .s4_query_o         (s4_query),
       .s4_failed_i        (s4_failed),
+      .s4_held_o          (s4_held),
+      .s4_held_mshr_o     (s4_held_mshr),
       .full_valid_o       (full_valid),
       .full_o             (full_line),
       .repair_done_o      (repair_done),
@@ -529,6 +533,8 @@ module plc_slice
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
+      .s4_take_i          (s4_held && pass_ready),
+      .s4_take_mshr_i     (s4_held_mshr),
       .hold_look_valid_i  (hold_look_valid),
       .hold_look_mshr_i   (hold_look_mshr),
       .hold_look_i        (hold_look),

@@ -116,6 +116,8 @@ module tb;
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
+      .s4_take_i          (hold_insert),
+      .s4_take_mshr_i     (hold_insert_mshr),
       .hold_look_valid_i  (hold_look_valid),
       .hold_look_mshr_i   (hold_look_mshr),
       .hold_look_i        (hold_look),
