@@ -90,31 +90,57 @@ module plc_attach
 
   // Decide attach or pass
   // The demanded request of a decision names the MSHR allocated in the same cycle, so its
-  // line state comes from the hand-off and starts clear.
+  // line state comes from the hand-off and starts clear. The per-MSHR line state is reduced
+  // through one-hot selects, because the MSHR and line fields arrive late from the tag
+  // pipeline and would otherwise each drive several thousand multiplexer inputs.
   logic [MSHR_W-1:0] mshr;
   logic [LINE_W-1:0] line;
+  logic [MSHRS-1:0] mshr_hot;
+  line_vec_t line_hot;
+  logic [MSHRS-1:0] sb_match;
+  logic [MSHRS-1:0] fetch_line;
+  logic [MSHRS-1:0] arrived_line;
+  logic [MSHRS-1:0] write_seen_line;
+  logic [MSHRS-1:0] shadow_line;
+  logic [MSHRS-1:0] listed_line;
   logic fresh;
   logic own_line;
   logic fetched;
   logic arrived;
   logic write_seen;
   logic shadowed;
+  logic listed;
   logic attach;
   logic take;
   logic attach_take;
 
   assign mshr = hold_req_i.mshr;
   assign line = hold_req_i.line;
-  assign fresh = alloc_i && alloc_idx_i == mshr;
-  assign own_line = fresh ? {alloc_op_i.tag, alloc_op_i.set} == hold_req_i.sb
-                          : own_sb_q[mshr] == hold_req_i.sb;
-  assign fetched = fresh ? alloc_op_i.fetch[line] : fetch_q[mshr][line];
-  assign arrived = !fresh &&
-      (arrived_q[mshr][line] || (fill_valid_i && fill_i.mshr == mshr && fill_i.line == line));
-  assign write_seen = !fresh && write_seen_q[mshr][line];
-  assign shadowed = !fresh && shadow_q[mshr][line];
+  assign mshr_hot = MSHRS'(1) << mshr;
+  assign line_hot = line_vec_t'(1) << line;
 
-  assign attach = (fresh || busy_i[mshr]) && !hold_req_i.req.write &&
+  // Reduce every MSHR's state to the request's line
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      sb_match[m] = own_sb_q[m] == hold_req_i.sb;
+      fetch_line[m] = |(fetch_q[m] & line_hot);
+      arrived_line[m] = |(arrived_q[m] & line_hot);
+      write_seen_line[m] = |(write_seen_q[m] & line_hot);
+      shadow_line[m] = |(shadow_q[m] & line_hot);
+      listed_line[m] = |(listed_q[m] & line_hot);
+    end
+  end
+
+  assign fresh = alloc_i && alloc_idx_i == mshr;
+  assign own_line = fresh ? alloc_sb == hold_req_i.sb : |(mshr_hot & sb_match);
+  assign fetched = fresh ? |(alloc_op_i.fetch & line_hot) : |(mshr_hot & fetch_line);
+  assign arrived = !fresh && (|(mshr_hot & arrived_line) ||
+      (fill_valid_i && fill_i.mshr == mshr && fill_i.line == line));
+  assign write_seen = !fresh && |(mshr_hot & write_seen_line);
+  assign shadowed = !fresh && |(mshr_hot & shadow_line);
+  assign listed = !fresh && |(mshr_hot & listed_line);
+
+  assign attach = (fresh || |(mshr_hot & busy_i)) && !hold_req_i.req.write &&
       hold_req_i.req.buffer == NBUF_RBUF && !hold_req_i.failed && own_line && fetched &&
       !arrived && !write_seen && (hold_req_i.demand || !shadowed);
 
@@ -225,7 +251,7 @@ module plc_attach
   always_ff @(posedge clk_i) begin
     if (attach_take) begin
       link_wr_idx_q <= RBUF_IDX_W'(hold_req_i.req.index);
-      link_more_q   <= !fresh && listed_q[mshr][line];
+      link_more_q   <= listed;
     end
   end
 
