@@ -130,7 +130,7 @@ gls: $(GLS_NETLIST)
 xcheck: $(GLS_NETLIST)
 	@bash dv/gls/run_xcheck.sh $(GLS_NETLIST)
 
-# Unit layouts on ASAP7 at 64 sets, smallest first, two at a time (outside CI)
+# Unit layouts on ASAP7 at 64 sets, smallest first, one at a time (outside CI)
 # A unit given as NAME:sb32 is built with 32 lines per super-block.
 PNR_UNITS ?= plc_front_end plc_set_chain plc_csr plc_predictor plc_far_sched plc_hold_queue \
 	plc_victim_sel plc_near_sched:sb32 plc_resp_sched:sb32 plc_attach:sb32 \

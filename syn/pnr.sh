@@ -13,10 +13,12 @@ fi
 
 # Keep TMPDIR short because Yosys's abc can hang on a long one.
 export TMPDIR=/tmp
-export NUM_CORES=${NUM_CORES:-2}
+export NUM_CORES=${NUM_CORES:-$(nproc)}
 export PLC_SETS=${PLC_SETS:-64}
 export PLC_ROOT=$root PLC_WORK=$work
-jobs=${PNR_JOBS:-2}
+# Lay out one unit at a time unless told otherwise, because detailed routing held 12 GB
+# for the far scheduler and over 17 GB for the near scheduler at 32 lines.
+jobs=${PNR_JOBS:-1}
 
 mkdir -p "$work"
 
