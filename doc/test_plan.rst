@@ -801,6 +801,50 @@ run only before its hits were moved off the ID of the held reads. The runs on 64
 on 128 sets with 32-line super-blocks and on 512 sets with 16 tags were not run on that
 design.
 
+Near port and hold queue timing tests
+-------------------------------------
+
+These tests stall a near channel or hold a fill so that a hit or a held request is still
+waiting when a younger decision or the end of a fetch reaches its line, and they check
+from the ports that each round reached that order. Every run is compared with the model
+like every other run, tag dump after drain included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Drives and checks
+     - Status
+   * - ``near_stall_then_evict``
+     - Under ``MAX_AVG``, a row of eight residents in which the run of a 4-line resident
+       of rank 7 and the 64-line resident ``R`` of rank 0 scores highest. Three hits of
+       lines 0 to 2 of ``R`` (lines 1 and 2 dirty), 0 to 3 other requests, then a 64-line
+       miss that evicts ``R``, or a block miss on line 4 of the 4-line resident that evicts
+       ``R`` as its neighbor. The hits are reads with the near AR channel stalled or their
+       near R held, or writes with the near AW channel stalled or every near B held. The
+       stall lasts 8 to 400 cycles after the miss is traced, and 0 to 2 below the stalled
+       depth of requests go ahead of the hits. The hits and the miss must take consecutive
+       orders with the chosen distance, the miss must evict ``R``, and the slot of every
+       hit must be written by the new layout after the hit's own near access. A round
+       reaches the order when the miss is traced before the release and every hit's
+       stalled near handshake comes after that trace. At least half the 32 rounds, and
+       one round of each of the eight kinds, must reach it. Default build and 64 sets.
+     - Passes, with 22 of 32 rounds reaching the order. In the 10 other rounds requests
+       go ahead of the hits under a stalled address channel, and the miss is traced
+       only after the release.
+   * - ``held_at_finish``
+     - A 16-line fill with all far reads held, partial writes and reads to lines 1 to 14
+       released line by line, then partial writes and reads to line 15 every 1 or 2 cycles
+       while its far read is released. Another held fill keeps 0, 20, 28, 31 or 32
+       partial writes in the hold queue, and the stream is sized to leave the queue full
+       less 0 to 2 entries or over-full. No partial write to line 15 may be acknowledged
+       before its far R. Every request must be answered within the watchdog. At least
+       half the 20 rounds must hold a request to line 15 at its far R and accept one
+       within 4 cycles of it, and at least one round must end the fetch with the hold
+       queue full and one with it near full. Default build and 64 sets.
+     - Passes
+
 Unit tests
 ==========
 

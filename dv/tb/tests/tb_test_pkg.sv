@@ -24,6 +24,7 @@ package tb_test_pkg;
   `include "tb_tests_attach.svh"
   `include "tb_tests_refetch.svh"
   `include "tb_tests_refetch_order.svh"
+  `include "tb_tests_retime.svh"
 
   // Select a test by name
   function automatic tb_test create_test(string name, tb_env env);
@@ -360,6 +361,14 @@ package tb_test_pkg;
       end
       "pipe_decision_update_reserved": begin
         tb_pipe_update_order_test t = new(name, env);
+        test = t;
+      end
+      "near_stall_then_evict": begin
+        tb_near_stall_evict_test t = new(name, env);
+        test = t;
+      end
+      "held_at_finish": begin
+        tb_held_at_finish_test t = new(name, env);
         test = t;
       end
       default: test = null;
