@@ -805,9 +805,10 @@ Near port and hold queue timing tests
 -------------------------------------
 
 These tests stall a near channel or hold a fill so that a hit or a held request is still
-waiting when a younger decision or the end of a fetch reaches its line, and they check
-from the ports that each round reached that order. Every run is compared with the model
-like every other run, tag dump after drain included.
+waiting when a younger decision, the end of a fetch or an SLVERR answer of the same ID
+reaches it, and they check from the ports that each round reached that order. Every run is
+compared with the model like every other run, tag dump after drain included, except
+``fail_behind_hits``, which injects far read errors and so compares no tag dump.
 
 .. list-table::
    :header-rows: 1
@@ -844,6 +845,24 @@ like every other run, tag dump after drain included.
        within 4 cycles of it, and at least one round must end the fetch with the hold
        queue full and one with it near full. Default build and 64 sets.
      - Passes
+   * - ``fail_behind_hits``
+     - A 16-line resident ``H`` and a 16-line fetch ``F`` whose far read of line 3 fails
+       (before the reads below are sent, or while they wait) and whose line 15 is held.
+       With the near AR channel stalled, or the near R of lines 0 to 2 of ``H`` held,
+       hits of lines 0 and 2 on ID A and of line 1 on ID B, 0 to 3 reads on other IDs,
+       reads of line 3 of ``F`` on ID A and on ID B, then hits of lines 4 (ID A) and 5
+       (ID B). Line 15 is then released, and the stall lasts 8 to 400 cycles after the
+       repair step is traced. The reads of line 3 must be answered SLVERR by the model and
+       at the port, the hits OKAY, and each round must give one far read error and one
+       repair step. The order per ID is taken from the responses themselves, each matched
+       by its code and data to exactly one request, and it must be the acceptance order. A
+       round reaches the order when both reads of line 3 are accepted, and the repair step
+       is traced, before the stalled near handshake of every older hit of their ID. At
+       least half the 16 rounds, and one round of each of the four kinds, must reach it.
+       Default build and 64 sets.
+     - Passes, with 16 of 16 rounds reaching the order. A read of line 3 sent after its
+       far read failed is answered only once the fetch ends, which is why line 15 is
+       released during the stall.
 
 Unit tests
 ==========

@@ -371,6 +371,10 @@ package tb_test_pkg;
         tb_held_at_finish_test t = new(name, env);
         test = t;
       end
+      "fail_behind_hits": begin
+        tb_fail_behind_hits_test t = new(name, env);
+        test = t;
+      end
       default: test = null;
     endcase
     return test;

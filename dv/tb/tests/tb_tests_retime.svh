@@ -597,3 +597,374 @@ class tb_held_at_finish_test extends tb_retime_test;
   endtask
 
 endclass
+
+// Upstream R handshakes of one round, sampled like the near port
+class tb_response_log;
+
+  virtual tb_axi_if vif;
+  longint cycles[$];
+  int ids[$];
+  bit [1:0] resps[$];
+  bit [511:0] data[$];
+
+  function new(virtual tb_axi_if vif);
+    this.vif = vif;
+  endfunction
+
+  function void clear();
+    cycles.delete();
+    ids.delete();
+    resps.delete();
+    data.delete();
+  endfunction
+
+  function void sample(longint cycle);
+    if (!vif.rvalid || !vif.rready) return;
+    cycles.push_back(cycle);
+    ids.push_back(int'(vif.rid));
+    resps.push_back(vif.rresp);
+    data.push_back(vif.rdata);
+  endfunction
+
+endclass
+
+// Reads answered SLVERR for a failed far read, mixed with hits of the same IDs whose near
+// reads are stalled
+class tb_fail_behind_hits_test extends tb_retime_test;
+
+  // Hits of ID A on lines 0 and 2, of ID B on line 1, and one younger hit of each
+  int id_a = 60;
+  int id_b = 61;
+  int stalls[4] = '{8, 40, 150, 400};
+  int failed_line = 3;
+  int last_line = 15;
+
+  tb_response_log up_log;
+  bit kind_reached[4];
+  int reached;
+  int rounds;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+    up_log = new(env.up_vif);
+    env.compare_dump = 1'b0;
+  endfunction
+
+  task start_up_log();
+    fork
+      forever begin
+        @(negedge env.slice_vif.clk);
+        #2;
+        up_log.sample(env.cycle);
+      end
+    join_none
+  endtask
+
+  // Wait for a far read error or a held far read, with a limit in cycles
+  task wait_far_error(int baseline, int limit);
+    longint start;
+    start = env.cycle;
+    while (env.far_mem.read_errors <= baseline && env.cycle - start < longint'(limit))
+      @(posedge env.slice_vif.clk);
+  endtask
+
+  task wait_far_held(bit [47:0] addr, int limit);
+    longint start;
+    start = env.cycle;
+    while (!env.far_mem.read_held(addr) && env.cycle - start < longint'(limit))
+      @(posedge env.slice_vif.clk);
+  endtask
+
+  task wait_repair(int baseline, int limit);
+    longint start;
+    start = env.cycle;
+    while (ksb.repairs <= baseline && env.cycle - start < longint'(limit))
+      @(posedge env.slice_vif.clk);
+  endtask
+
+  function longint last_repair_cycle();
+    for (int i = ssb.traced.size() - 1; i >= 0; i--)
+    if (ssb.traced[i].kind == TRACE_REPAIR) return ssb.traced_cycle[i];
+    return -1;
+  endfunction
+
+  function bit round_answered(int from, int count);
+    if (env.sb.entries.size() < from + count) return 1'b0;
+    for (int i = from; i < from + count; i++) if (!env.sb.entries[i].done) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Name the entry of a round that a response of one ID carries, -1 for none and -2 for
+  // more than one
+  function int carried_entry(int orders[$], bit [1:0] resp, bit [511:0] rdata);
+    int carrier;
+    carrier = -1;
+    foreach (orders[i]) begin
+      tb_entry entry;
+      entry = env.sb.entries[orders[i]];
+      if (resp != 2'(entry.expected_resp)) continue;
+      if (resp == RESP_OKAY && rdata != entry.expected_data) continue;
+      if (carrier >= 0) return -2;
+      carrier = i;
+    end
+    return carrier;
+  endfunction
+
+  // Check that the responses of one ID came in the acceptance order of its requests
+  function void check_id_order(string label, int id, int orders[$]);
+    int carried[$];
+    int index;
+    string text;
+    foreach (up_log.ids[i]) begin
+      if (up_log.ids[i] != id) continue;
+      index = carried_entry(orders, up_log.resps[i], up_log.data[i]);
+      carried.push_back(index);
+      text = {text, $sformatf(" %0d@%0d", index < 0 ? index : orders[index], up_log.cycles[i])};
+    end
+    $display("[%0d] %s: ID %0d requests %p answered as%s", env.cycle, label, id, orders, text);
+    check(carried.size() == orders.size(), $sformatf(
+          "%s: %0d responses on ID %0d, expected %0d", label, carried.size(), id, orders.size()));
+    foreach (carried[i]) begin
+      check(carried[i] != -2, $sformatf(
+            "%s: response %0d of ID %0d matches more than one request", label, i, id));
+      check(carried[i] == i, $sformatf(
+            "%s: response %0d of ID %0d carries %s, expected the answer of order %0d", label, i, id,
+            carried[i] >= 0 ? $sformatf("the answer of order %0d", orders[carried[i]]) :
+            "no request's answer", i < orders.size() ? orders[i] : -1));
+    end
+  endfunction
+
+  // Cycle of the stalled near handshake of a hit, or -1
+  function longint stalled_handshake(bit hold_response, bit [47:0] near);
+    return hold_response ? near_log.first_after(near_log.r_cycles, near, 0) :
+        near_log.first_after(near_log.ar_cycles, near, 0);
+  endfunction
+
+  // kind bit 0: near R held instead of near AR stalled. kind bit 1: the failing far read
+  // returns while the hits wait instead of before the failing reads are sent.
+  task round_run(int round, int kind, int distance, int stall);
+    int hit_set;
+    int fetch_set;
+    int hit_tag;
+    int fetch_tag;
+    int hit_start;
+    int errors_before;
+    int repairs_before;
+    int from;
+    int count;
+    int orders_a[$];
+    int orders_b[$];
+    int hit_orders[$];
+    int fail_orders[$];
+    int hit_ids[$];
+    bit [47:0] hit_near[$];
+    bit [47:0] addrs[$];
+    int ids[$];
+    bit [47:0] failed;
+    bit [47:0] last;
+    bit [47:0] near;
+    bit hold_response;
+    bit pending;
+    bit ok;
+    bit round_reached;
+    longint error_cycle;
+    longint handshake;
+    longint release_cycle;
+    longint repair_cycle;
+    longint start;
+    tb_entry entry;
+    string label;
+
+    hold_response = kind[0];
+    pending = kind[1];
+    hit_set = 2 + 2 * round;
+    fetch_set = 3 + 2 * round;
+    hit_tag = 2000 + round;
+    fetch_tag = 2100 + round;
+    failed = env.addr_of(fetch_tag, fetch_set, failed_line);
+    last = env.addr_of(fetch_tag, fetch_set, last_line);
+    label = $sformatf("round %0d (near %s stalled, far read %s, %0d apart, stall %0d)", round,
+                      pick(hold_response, "R", "AR"),
+                      pick(pending, "failing behind the reads", "failed ahead of the reads"),
+                      distance, stall);
+    phase(label);
+
+    // Make the 16-line resident of the hits
+    env.set_default_fp(lines(0, 15));
+    void'(env.read(env.addr_of(hit_tag, hit_set, 0), 255, spare_hint()));
+    env.wait_idle();
+    env.drain();
+    hit_start = model_start_of(hit_tag, hit_set);
+    check(hit_start >= 0, $sformatf("%s: tag %0d not resident in set %0d", label, hit_tag, hit_set));
+
+    // Fetch a super-block whose line 3 fails, with its last line held so no repair is decided
+    errors_before = env.far_mem.read_errors;
+    repairs_before = ksb.repairs;
+    ksb.fail_far_read(failed);
+    env.far_mem.hold_read(last);
+    if (pending) env.far_mem.hold_read(failed);
+    void'(env.read(env.addr_of(fetch_tag, fetch_set, 0), 90, spare_hint()));
+    wait_far_held(last, 2000);
+    if (pending) wait_far_held(failed, 2000);
+    else wait_far_error(errors_before, 2000);
+    check(env.far_mem.read_held(last), $sformatf("%s: far read of line 15 not held", label));
+    check(ksb.repairs == repairs_before, $sformatf("%s: repair step decided before the fetch ended",
+                                                   label));
+    check(pending ? env.far_mem.read_held(failed) : env.far_mem.read_errors == errors_before + 1,
+          $sformatf("%s: far read of line 3 %s", label, pending ? "not held" : "did not fail"));
+
+    // Stall the near reads of the older hits
+    near_log.clear();
+    up_log.clear();
+    if (hold_response)
+      for (int l = 0; l < 3; l++) env.near_mem.hold_read(near_addr(hit_set, hit_start + l));
+    else env.near_mem.ar_ready_percent = 0;
+
+    // Queue older hits, spacers on other IDs, the failing reads, then younger hits
+    addrs = '{env.addr_of(hit_tag, hit_set, 0), env.addr_of(hit_tag, hit_set, 1),
+              env.addr_of(hit_tag, hit_set, 2)};
+    ids = '{id_a, id_b, id_a};
+    for (int d = 0; d < distance; d++) begin
+      addrs.push_back(env.addr_of(queue_tag, queue_set, 0));
+      ids.push_back(70 + d);
+    end
+    addrs.push_back(failed);
+    ids.push_back(id_a);
+    addrs.push_back(failed);
+    ids.push_back(id_b);
+    addrs.push_back(env.addr_of(hit_tag, hit_set, 4));
+    ids.push_back(id_a);
+    addrs.push_back(env.addr_of(hit_tag, hit_set, 5));
+    ids.push_back(id_b);
+    count = addrs.size();
+    from = env.sb.entries.size();
+    foreach (addrs[i]) void'(env.read(addrs[i], ids[i], spare_hint()));
+    wait_accepted_for(from + count, 600, ok);
+
+    // Let the far read fail while the hits wait
+    if (pending) begin
+      env.far_mem.release_read(failed);
+      wait_far_error(errors_before, 2000);
+    end
+    error_cycle = env.far_mem.injected.size() != 0 ? env.far_mem.injected[$].cycle : -1;
+
+    // Finish the fetch, which releases the failing reads and decides the repair step, then
+    // keep the stall for its length
+    env.far_mem.release_read(last);
+    wait_repair(repairs_before, 3000);
+    repair_cycle = ksb.repairs > repairs_before ? last_repair_cycle() : -1;
+    env.wait_cycles(stall);
+    release_cycle = env.cycle;
+    for (int l = 0; l < 3; l++) env.near_mem.release_read(near_addr(hit_set, hit_start + l));
+    env.near_mem.ar_ready_percent = 100;
+    start = env.cycle;
+    while (!round_answered(from, count) && env.cycle - start < 4000) @(posedge env.slice_vif.clk);
+    env.wait_idle();
+    env.drain();
+    env.sb.feed_all();
+
+    // Check the acceptance order and the answers against the model and the rules
+    check(env.sb.entries.size() >= from + count, $sformatf(
+          "%s: %0d of %0d requests accepted", label, env.sb.entries.size() - from, count));
+    if (env.sb.entries.size() < from + count) return;
+    foreach (addrs[i]) begin
+      entry = env.sb.entries[from+i];
+      check(entry.kind == ENTRY_READ && entry.addr == addrs[i] && int'(entry.id) == ids[i],
+            $sformatf("%s: order %0d is not the read of %h on ID %0d", label, from + i, addrs[i],
+                      ids[i]));
+      if (ids[i] == id_a) orders_a.push_back(from + i);
+      if (ids[i] == id_b) orders_b.push_back(from + i);
+      if (addrs[i] == failed) begin
+        fail_orders.push_back(from + i);
+        check(entry.expected_resp == int'(RESP_SLVERR), $sformatf(
+              "%s: model answers the read of failed line 3 at order %0d OKAY", label, from + i));
+        check(entry.done && entry.resp == RESP_SLVERR, $sformatf(
+              "%s: read of failed line 3 at order %0d answered %0d, expected SLVERR", label,
+              from + i, entry.resp));
+      end else begin
+        check(entry.expected_resp == int'(RESP_OKAY) && entry.done && entry.resp == RESP_OKAY,
+              $sformatf("%s: hit at order %0d answered %0d, model %0d", label, from + i, entry.resp,
+                        entry.expected_resp));
+      end
+    end
+    check(env.far_mem.read_errors == errors_before + 1, $sformatf(
+          "%s: %0d far read errors given, expected 1", label, env.far_mem.read_errors - errors_before));
+    check(ksb.repairs == repairs_before + 1, $sformatf(
+          "%s: %0d repair steps traced, expected 1", label, ksb.repairs - repairs_before));
+
+    // Check the order per ID from the responses themselves
+    check_id_order(label, id_a, orders_a);
+    check_id_order(label, id_b, orders_b);
+
+    // The round counts when each failing read was accepted, and the repair step that follows
+    // its release was traced, before the stalled near handshake of every older hit of its ID
+    round_reached = error_cycle >= 0 && repair_cycle >= 0;
+    for (int l = 0; l < 3; l++) begin
+      near = near_addr(hit_set, hit_start + l);
+      handshake = stalled_handshake(hold_response, near);
+      entry = env.sb.entries[from+l];
+      foreach (fail_orders[f])
+        if (env.sb.entries[fail_orders[f]].id == entry.id &&
+            env.sb.entries[fail_orders[f]].accept_cycle >= handshake)
+          round_reached = 1'b0;
+      if (handshake < 0 || handshake <= error_cycle || handshake <= repair_cycle) round_reached = 1'b0;
+      $display("[%0d] %s: hit of line %0d (ID %0d) near %s at %0d", env.cycle, label, l, entry.id,
+               pick(hold_response, "R", "AR"), handshake);
+    end
+    foreach (fail_orders[f])
+      $display("[%0d] %s: failing read %0d (ID %0d) accepted %0d, answered %0d", env.cycle, label,
+               fail_orders[f], env.sb.entries[fail_orders[f]].id,
+               env.sb.entries[fail_orders[f]].accept_cycle,
+               env.sb.entries[fail_orders[f]].done_cycle);
+    $display("[%0d] %s: far read failed at %0d, repair traced at %0d, near released at %0d",
+             env.cycle, label, error_cycle, repair_cycle, release_cycle);
+    if (round_reached) begin
+      reached++;
+      kind_reached[kind] = 1'b1;
+    end else begin
+      $display("[%0d] %s: the failing reads were not accepted while the older hits waited",
+               env.cycle, label);
+    end
+    rounds++;
+  endtask
+
+  task body();
+    int round;
+    if (!needs_default_lines()) return;
+    start_near_log();
+    start_up_log();
+    env.near_mem.read_jitter = 0;
+    measure_near_depth(0);
+    check(near_depth >= 10, $sformatf(
+          "%0d reads taken with the near AR channel stalled, a round needs 10", near_depth));
+    reached = 0;
+    rounds = 0;
+    round = 0;
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int distance = 0; distance < 4; distance++) begin
+        round_run(round, kind, distance, stalls[(round / 4 + distance) % 4]);
+        round++;
+      end
+    end
+
+    // Close the error accounting
+    env.drain();
+    check(env.far_mem.armed_faults() == 0, $sformatf(
+          "%0d far read errors armed and never given", env.far_mem.armed_faults()));
+    check(plc_ref_armed_far_reads() == 0, $sformatf(
+          "%0d armed far read errors on lines no decision read", plc_ref_armed_far_reads()));
+    check(plc_ref_repairs_pending() == 0, $sformatf(
+          "%0d far read errors without a repair step", plc_ref_repairs_pending()));
+    env.counter_adjust['h13C] = int'(env.far_mem.read_errors);
+    $display("[%0d] %0d of %0d rounds accepted the failing reads while the older hits waited",
+             env.cycle, reached, rounds);
+    check(reached >= rounds / 2, $sformatf(
+          "only %0d of %0d rounds accepted the failing reads while the older hits waited", reached,
+          rounds));
+    foreach (kind_reached[k])
+      check(kind_reached[k], $sformatf(
+            "no round with the near %s stalled and the far read %s reached the order",
+            k[0] ? "R" : "AR", k[1] ? "failing behind the reads" : "failed ahead of the reads"));
+  endtask
+
+endclass
