@@ -334,13 +334,14 @@ Super-block miss placement
 
 Stage 3 starts a super-block miss in the miss's own cycle, and a placement entry
 (``plc_tag_place``) finishes it off the main path. The start takes a free placement entry
-and a record in the predictor update queue, and it waits until stage 4 is empty or
-moving on. An older hit waiting in stage 4 can read or write a line of the set that the
-placement evicts or covers, and hits do not enter the set chain, so its near access must
-reach the near scheduler first. The placement takes an MSHR in the same cycle, or later
-by the rule under Hand-off order. The MSHR receives the set, tag, demanded line,
-footprint and fetch vector, so its far reads start at once. They need line addresses
-and far read buffer entries, but not slots. The miss engine keeps
+and a record in the predictor update queue, and it waits until stage 4 and the near
+output buffer are empty. An older hit waiting there can read or write a line of the set
+that the placement evicts or covers, and hits do not enter the set chain, so its near
+access must reach the near scheduler first. Both are checked from registers, so a miss
+right behind a hit starts one cycle after the hit has left stage 4. The placement takes an
+MSHR in the same cycle, or later by the rule under Hand-off order. The MSHR receives the
+set, tag, demanded line, footprint and fetch vector, so its far reads start at once.
+They need line addresses and far read buffer entries, but not slots. The miss engine keeps
 ``go`` low for the MSHR until the placement message brings the start slot, so no near
 operation of the MSHR starts earlier. ``op_ready`` also waits for ``go``, so an MSHR
 without near operations (a full write with a one-line footprint, or every far read
@@ -434,20 +435,20 @@ One-step decisions
 
 Block misses, maintenance steps and repair steps are decided in one step by the decision
 entry (``plc_tag_decide``). The request leaves stage 3 for the entry once the entry is
-free or hands off in the same cycle, an update record is free, and stage 4 is empty or
-moving on. Placements in flight do not hold it back, except for a maintenance step (see
-below). At that point it takes its order number and its place in the order queue, captures
-the thresholds and reserves its predictor update record. The decision then asks the
-block-miss selector (3 cycles) or builds the maintenance or repair layout (1 cycle). It
-hands the MSHR, the victim group and the held request together at the head of the order
-queue, when every receiver is ready. In that cycle it writes the tag bank, fills its
-update record and emits the trace, and the next decision can leave stage 3 in the same
-cycle.
+free or hands off in the same cycle, an update record is free, and stage 4 and the near
+output buffer are empty. Placements in flight do not hold it back, except for a
+maintenance step (see below). At that point it takes its order number and its place in
+the order queue, captures the thresholds and reserves its predictor update record. The
+decision then asks the block-miss selector (3 cycles) or builds the maintenance or repair
+layout (1 cycle). It hands the MSHR, the victim group and the held request together at
+the head of the order queue, when every receiver is ready. In that cycle it writes the
+tag bank, fills its update record and emits the trace, and the next decision can leave
+stage 3 in the same cycle.
 
 While the decision is in flight its set is held like a placement's. A younger request
 to the set waits in stage 2 and takes the new layout through the forward, and requests
-to other sets pass, hits included. The stage 4 condition keeps an older hit's near
-access to the set ahead of the decision's near operations.
+to other sets pass, hits included. The stage 4 and buffer condition keeps an older hit's
+near access to the set ahead of the decision's near operations.
 
 A maintenance step waits in stage 3 until no other entry is busy and a victim group is
 free, because its trace is the only record of its place in the acceptance order. Behind
@@ -1121,6 +1122,14 @@ from the upstream AR handshake.
        the registered read of the response buffer.
    * - 47
      - Upstream R handshake.
+
+Stage 4 sends hits to the near scheduler through a two-entry near output buffer. While
+the buffer is empty, a hit is offered straight from stage 4 in cycle 4 and is written into
+the buffer only when the near scheduler refuses it, so the buffer adds no latency. Stage 4
+passes a request on whenever the buffer has room by its registered count, so that the
+near scheduler's ready never reaches back into the pipeline in the same cycle. A request
+answered SLVERR leaves stage 4 only with the buffer empty, so its answer never passes an
+older hit.
 
 A near R beat that does not head its ID is written into the response buffer and read out
 in turn, which adds a cycle. A line copied from the far read buffer always takes that

@@ -27,7 +27,7 @@ module plc_tag_pipe_cover
     input logic                  s4_hold_q,
     input logic                  s4_holding,
     input logic                  hold_ready_i,
-    input logic                  near_valid_o,
+    input logic                  s4_near,
     input logic                  dec_start,
     input logic                  dec_done,
     input logic                  dec_finish,
@@ -101,7 +101,7 @@ module plc_tag_pipe_cover
 
   // Holding in stage 4
   `PLC_COVER(cp_holding_pending_line, s4_holding && hold_ready_i)
-  `PLC_COVER(cp_holding_stage4_retired_hit, near_valid_o && s4_hold_q)
+  `PLC_COVER(cp_holding_stage4_retired_hit, s4_near && s4_hold_q)
 
   // Decision hand-off
   `PLC_COVER(cp_handoff_decision_waits_receiver, dec_done && !dec_finish)
@@ -154,7 +154,7 @@ bind plc_tag_pipe plc_tag_pipe_cover u_cover (
     .s4_hold_q      (s4_hold_q),
     .s4_holding     (s4_holding),
     .hold_ready_i   (hold_ready_i),
-    .near_valid_o   (near_valid_o),
+    .s4_near        (s4_near),
     .dec_start      (dec_start),
     .dec_done       (dec_done),
     .dec_finish     (dec_finish),

@@ -91,6 +91,8 @@ module plc_tag_pipe
   // Requests held on a placement in flight wait for its hand-off, so all placements
   // together keep half of the hold queue free for handed operations.
   localparam int unsigned ATTACH_MAX = HOLD_ENTRIES / 2;
+  localparam int unsigned OUT_ENTRIES = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_ENTRIES + 1);
 
   function automatic logic ranks_ok(input tag_set_t set);
     logic [TAGS-1:0] seen;
@@ -158,6 +160,7 @@ module plc_tag_pipe
   logic s3_free;
   logic s4_free;
   logic s4_fire;
+  logic s4_drained;
   logic s3_writes;
   logic s3_bank_write;
   tag_set_t s3_hit_out;
@@ -525,8 +528,8 @@ module plc_tag_pipe
   );
 
   // Start a super-block miss in S3
-  // The miss waits for an older hit in S4, whose near access can be to a line that the
-  // placement evicts. It takes its MSHR at once unless an older entry has none yet.
+  // The miss waits for an older hit in S4 or the near output buffer, which can access a line
+  // that the placement evicts. It takes its MSHR at once unless an older entry has none yet.
   logic dec_bm_busy;
   logic unlinked;
   mshr_alloc_t miss_op;
@@ -542,7 +545,8 @@ module plc_tag_pipe
     end
   end
 
-  assign s3_start = s3_valid_q && s3_miss_q && s3_fp_ready && place_free && upd_space && s4_free;
+  assign s3_start = s3_valid_q && s3_miss_q && s3_fp_ready && place_free && upd_space &&
+      s4_drained;
   assign s3_alloc = s3_start && !unlinked && mshr_ready_i;
 
   always_comb begin
@@ -754,8 +758,8 @@ module plc_tag_pipe
   );
 
   // A one-step decision leaves S3 once the decision entry is free. It waits until no older
-  // request is left in S4, so that an older hit's near access to the set goes out ahead of
-  // the decision's own near operations.
+  // request is left in S4 or the near output buffer, so that an older hit's near access to
+  // the set goes out ahead of the decision's own near operations.
   // A maintenance step leaves only when no other entry is busy and a victim group is free.
   // Its trace is the only record of its place in the acceptance order, and with nothing
   // ahead of it and its group free it hands off within two cycles.
@@ -767,7 +771,7 @@ module plc_tag_pipe
   assign dec_maint_wait = s3_req_q.kind == REQ_MAINT && (place_busy != '0 || dec_busy ||
       !group_ready_i);
   assign dec_start = s3_valid_q && s3_struct_q && !s3_miss_q && dec_free && upd_space &&
-      !dec_maint_wait && s4_free;
+      !dec_maint_wait && s4_drained;
   assign dec_finish = handoff && head == ENTRY_W'(DECIDE);
 
   always_ff @(posedge clk_i) begin
@@ -942,18 +946,48 @@ module plc_tag_pipe
   // once unless it is held, and the hold queue then checks it again at release.
   logic s4_hold;
   logic s4_error;
+  logic s4_near;
+  logic s4_out;
+  near_req_t [OUT_ENTRIES-1:0] out_req_q;
+  logic [OUT_COUNT_W-1:0] out_count_q;
+  logic out_empty;
+  logic out_room;
+  logic out_push;
+  logic out_pop;
 
   assign s4_hold = s4_hold_q && mshr_busy_i[s4_req_q.mshr];
   assign s4_holding = s4_valid_q && s4_hold;
   assign s4_error = !s4_req_q.full && (s4_req_q.failed || s4_failed_i);
+  assign s4_near = s4_valid_q && !s4_hold && !s4_error;
   assign s4_query_o = '{sb: s4_req_q.sb, line: s4_req_q.line};
   assign s4_held_o = s4_valid_q && s4_hold_q;
   assign s4_held_mshr_o = s4_req_q.mshr;
 
+  // Near output buffer
+  // A hit goes to the near port from S4 while the buffer is empty and enters the buffer when
+  // the port refuses it, so S4 moves on without near_ready_i. A failed request has no ready
+  // and leaves only with the buffer empty, behind every older hit.
+  assign out_empty = out_count_q == '0;
+  assign out_room  = out_count_q < OUT_COUNT_W'(OUT_ENTRIES);
+  assign out_pop   = !out_empty && near_ready_i;
+  assign out_push  = s4_near && s4_out && !(out_empty && near_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_count_q <= '0;
+    else out_count_q <= out_count_q + OUT_COUNT_W'(out_push) - OUT_COUNT_W'(out_pop);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_pop) begin
+      for (int i = 0; i < OUT_ENTRIES - 1; i++) out_req_q[i] <= out_req_q[i+1];
+    end
+    if (out_push) out_req_q[out_count_q-OUT_COUNT_W'(out_pop)] <= s4_req_q.req;
+  end
+
   always_comb begin
-    near_valid_o = s4_valid_q && !s4_hold && !s4_error;
-    near_req_o   = s4_req_q.req;
-    fail_valid_o = s4_valid_q && !s4_hold && s4_error;
+    near_valid_o = out_empty ? s4_near : 1'b1;
+    near_req_o   = out_empty ? s4_req_q.req : out_req_q[0];
+    fail_valid_o = s4_valid_q && !s4_hold && s4_error && out_empty;
     fail_o.write = s4_req_q.req.write;
     fail_o.index = s4_req_q.req.index;
     hold_valid_o = s4_holding;
@@ -971,8 +1005,12 @@ module plc_tag_pipe
     end
   end
 
-  assign s4_fire = s4_valid_q && (s4_hold ? hold_ready_i : (s4_error || near_ready_i));
+  // Pass a request that is not held while the buffer has room, and a failed one only when
+  // the buffer is empty
+  assign s4_out = out_empty || (out_room && !s4_error);
+  assign s4_fire = s4_valid_q && (s4_hold ? hold_ready_i : s4_out);
   assign s4_free = !s4_valid_q || s4_fire;
+  assign s4_drained = !s4_valid_q && out_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1168,6 +1206,13 @@ module plc_tag_pipe
 
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> $stable(near_req_o))
   `PLC_ASSERT(a_near_kept, near_valid_o && !near_ready_i |=> near_valid_o)
+  `PLC_ASSERT(a_out_no_overflow, out_count_q <= OUT_COUNT_W'(OUT_ENTRIES))
+  `PLC_ASSERT(a_out_push_room, out_push |-> out_room)
+  `PLC_ASSERT(a_out_tail, out_push |=> out_req_q[out_count_q-1'b1] == $past(s4_req_q.req))
+  `PLC_ASSERT(a_out_shift, out_pop && !out_room |=> near_req_o == $past(out_req_q[1]))
+  `PLC_ASSERT(a_out_head, !out_empty |-> near_valid_o && near_req_o == out_req_q[0])
+  `PLC_ASSERT(a_s4_near_taken, s4_near && s4_fire |-> out_push || (out_empty && near_ready_i))
+  `PLC_ASSERT(a_fail_behind_hits, fail_valid_o |-> out_empty)
   `PLC_ASSERT(a_s4_hold_stable, s4_holding && !hold_ready_i |=> s4_valid_q && $stable(hold_req_o))
   `PLC_ASSERT(a_s4_hold_withdrawn,
               s4_holding && !hold_ready_i ##1 !s4_hold |-> !mshr_busy_i[s4_req_q.mshr])
