@@ -249,8 +249,8 @@ class tb_dec_stage4_test extends tb_stage4_test;
   endfunction
 
   // Find the most stalled reads behind which a block miss is still decided before the
-  // release. A block miss leaves stage 3 only once stage 4 is empty or moving on, so with
-  // one read more the last read waits in stage 4.
+  // release. A block miss leaves stage 3 only once stage 4 and the near output buffer are
+  // empty, so with one read more the last read waits in one of them.
   task measure_room(int depth, output int room);
     int set;
     int trace_from;
@@ -336,7 +336,8 @@ class tb_dec_stage4_test extends tb_stage4_test;
       $display("[%0d] round %0d: block miss decided at %0d, near reads released at %0d", env.cycle,
                k, taken_cycle, release_cycle);
 
-      // Check that the block miss waited in stage 3 while the hit was in stage 4 or behind
+      // Check that the block miss waited in stage 3 while the hit was in stage 4, in the near
+      // output buffer or behind
       if (ahead >= room) begin
         held++;
         check(taken_cycle > release_cycle, $sformatf(
