@@ -334,14 +334,15 @@ Super-block miss placement
 
 Stage 3 starts a super-block miss in the miss's own cycle, and a placement entry
 (``plc_tag_place``) finishes it off the main path. The start takes a free placement entry
-and a record in the predictor update queue, and it waits until stage 4 and the near
-output buffer are empty. An older hit waiting there can read or write a line of the set
-that the placement evicts or covers, and hits do not enter the set chain, so its near
-access must reach the near scheduler first. Both are checked from registers, so a miss
-right behind a hit starts one cycle after the hit has left stage 4. The placement takes an
-MSHR in the same cycle, or later by the rule under Hand-off order. The MSHR receives the
-set, tag, demanded line, footprint and fetch vector, so its far reads start at once.
-They need line addresses and far read buffer entries, but not slots. The miss engine keeps
+and a record in the predictor update queue, and it waits until the near output buffer is
+empty and stage 4 is empty or hands its held request to the hold queue. An older hit
+waiting there can read or write a line of the set that the placement evicts or covers,
+and hits do not enter the set chain, so its near access must reach the near scheduler
+first. The near scheduler's ready is not part of this condition, so a miss right behind a
+hit starts one cycle after the hit has left stage 4. The placement takes an MSHR in the
+same cycle, or later by the rule under Hand-off order. The MSHR receives the set, tag,
+demanded line, footprint and fetch vector, so its far reads start at once. They need line
+addresses and far read buffer entries, but not slots. The miss engine keeps
 ``go`` low for the MSHR until the placement message brings the start slot, so no near
 operation of the MSHR starts earlier. ``op_ready`` also waits for ``go``, so an MSHR
 without near operations (a full write with a one-line footprint, or every far read
@@ -436,14 +437,14 @@ One-step decisions
 Block misses, maintenance steps and repair steps are decided in one step by the decision
 entry (``plc_tag_decide``). The request leaves stage 3 for the entry once the entry is
 free or hands off in the same cycle, an update record is free, and stage 4 and the near
-output buffer are empty. Placements in flight do not hold it back, except for a
-maintenance step (see below). At that point it takes its order number and its place in
-the order queue, captures the thresholds and reserves its predictor update record. The
-decision then asks the block-miss selector (3 cycles) or builds the maintenance or repair
-layout (1 cycle). It hands the MSHR, the victim group and the held request together at
-the head of the order queue, when every receiver is ready. In that cycle it writes the
-tag bank, fills its update record and emits the trace, and the next decision can leave
-stage 3 in the same cycle.
+output buffer meet the condition of a placement start. Placements in flight do not hold it
+back, except for a maintenance step (see below). At that point it takes its order number
+and its place in the order queue, captures the thresholds and reserves its predictor
+update record. The decision then asks the block-miss selector (3 cycles) or builds the
+maintenance or repair layout (1 cycle). It hands the MSHR, the victim group and the held
+request together at the head of the order queue, when every receiver is ready. In that
+cycle it writes the tag bank, fills its update record and emits the trace, and the next
+decision can leave stage 3 in the same cycle.
 
 While the decision is in flight its set is held like a placement's. A younger request
 to the set waits in stage 2 and takes the new layout through the forward, and requests

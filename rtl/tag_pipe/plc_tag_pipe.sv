@@ -1010,7 +1010,10 @@ module plc_tag_pipe
   assign s4_out = out_empty || (out_room && !s4_error);
   assign s4_fire = s4_valid_q && (s4_hold ? hold_ready_i : s4_out);
   assign s4_free = !s4_valid_q || s4_fire;
-  assign s4_drained = !s4_valid_q && out_empty;
+
+  // Let S3 start an entry once no older request can still reach the near port. A held
+  // request that leaves for the hold queue goes to the near port only after its MSHR.
+  assign s4_drained = out_empty && (!s4_valid_q || (s4_hold && hold_ready_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

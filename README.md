@@ -185,7 +185,7 @@ and a far latency of 150 cycles.
 | Hit read throughput | At least 0.9 read responses per cycle | 0.993 on 2,048 sets, 1.000 on 64 sets | `make test` (`hit_stream`) |
 | Hit read latency, idle slice | At most near latency + 8 (48 cycles) | 46 cycles | `make test` (`hit_stream`) |
 | Hit read latency, under hit load | At most near latency + 8 (48 cycles) | Mean 46.0, maximum 48 on 2,048 sets; mean 46.0, maximum 46 on 64 sets | `make test` (`hit_stream`) |
-| Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 48 on all four builds it runs, no hit over | `make test` (`bm_overlap`) |
+| Hit read latency, right behind block misses | At most near latency + 8 (48 cycles) | Maximum 47 on all four builds it runs, no hit over | `make test` (`bm_overlap`) |
 | Far read channel, super-block misses | Busy at least 0.90 of cycles | 0.989 | `make test` (`miss_stream`) |
 | Far read channel, footprint lines also read under one hint | Busy at least 0.90 of cycles | 0.941 on 2,048 sets, 0.941 on 64 sets | `make test-top` with `COVERAGE=0` (`miss_stream_fp`) |
 | Far read channel, footprint reads over dirty victims | Busy at least 0.90 of cycles | 0.889 on 2,048 sets, 0.889 on 64 sets (missed) | `make test` (`miss_stream_dirty` on 2,048 sets, `miss_stream_fp` on 64 sets, which prints the figure of every stream) |
@@ -275,11 +275,11 @@ slack, over WC and BC, of the paths that end in it.
   pipeline's `a_near_kept` assertion, not through a port check.
 - `dec_stage4` does not catch mutant m35, which drops the stage 4 term of a decision's
   start. The mutant moves the room that the test measures with block misses by one read,
-  and a read that waits in stage 4 still returns the right data, because the move of its
-  line can overwrite the old slot only after a near read has returned. `dec_stage4_write`
-  catches it with a full write hit in stage 4 in place of the read, whose shifted or
-  relocated line then returns its old data. No test puts a maintenance or repair step
-  behind a request in stage 4.
+  and a read that waits in stage 4 or the near output buffer still returns the right data,
+  because the move of its line can overwrite the old slot only after a near read has
+  returned. `dec_stage4_write` catches it with a full write hit waiting there in place of
+  the read, whose shifted or relocated line then returns its old data. No test puts a
+  maintenance or repair step behind a request in stage 4.
 - The pipeline model tests (`pipe_attach_limit_shared` to `pipe_decision_update_reserved`)
   build the order of each counterexample with held far reads, held far B, busy MSHRs or
   a stalled near AR channel, but the stage of a request is not visible at the ports.
@@ -323,10 +323,10 @@ slack, over WC and BC, of the paths that end in it.
   still waiting for B, so the placement finds a free group and hands off with 3 of its
   32 requests in. Every response and the tag dump match the model. The default build
   passes.
-- A super-block miss now waits in stage 3 while an older request waits in stage 4
-  (Design Review, row O1). No test builds the case where that older request touches a
-  line that the placement evicts, so the fix was read from the RTL and not simulated.
-  `dec_stage4` finds its calibration point through this rule.
+- A super-block miss now waits in stage 3 while an older request waits in stage 4 or the
+  near output buffer (Design Review, row O1). No test builds the case where that older
+  request touches a line that the placement evicts, so the fix was read from the RTL and
+  not simulated. `dec_stage4` finds its calibration point through this rule.
 - `placement_overlap` reads its own tag-debug values with a poll loop that stops after
   3,000 polls. `tb_env`'s set dump waits as long as the slice makes progress.
 - Per-row batching lowers the row switches only from 46.2 to 43.9 per 100 near operations
