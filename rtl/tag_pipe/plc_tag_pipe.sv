@@ -1219,6 +1219,7 @@ module plc_tag_pipe
   `PLC_ASSERT(a_s4_hold_stable, s4_holding && !hold_ready_i |=> s4_valid_q && $stable(hold_req_o))
   `PLC_ASSERT(a_s4_hold_withdrawn,
               s4_holding && !hold_ready_i ##1 !s4_hold |-> !mshr_busy_i[s4_req_q.mshr])
+  `PLC_ASSERT(a_s4_unheld_stays, s4_valid_q && !s4_hold && !s4_fire |=> !s4_hold)
   `PLC_ASSERT(a_s4_rel_held, s4_valid_q && s4_req_q.rel |-> s4_hold)
   `PLC_ASSERT(a_attach_held, s3_valid_q && s3_attach_q && place_busy[s3_place] |-> cam_result_i.hit)
   `PLC_ASSERT(a_attach_not_resident, s2_attach |-> !s2_resident)

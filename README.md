@@ -196,7 +196,7 @@ and a far latency of 150 cycles.
 | Hole slots | Below 10% of the data array | 6.36%, reference model 6.36% | `make test` (`holes`, `PLC_SETS=64`) |
 | Victim selector proofs | Every task passes | 54 tasks pass (stage proofs without request cuts, whole-selector proofs on cut layouts, two cover tasks), about 10 minutes with `FORMAL_JOBS=3` and the 1,200 s task limit | `make formal` |
 | Murphi models | No error, no deadlock, each run within five minutes | No error in the four runs, on a machine with a load average of about 15: messages 342,984 states in 32 s (three decisions, with far read errors and repair), `pipeline_set` 809,257 states in 52 s (one set, writes to super-block 0, two requests in flight), `pipeline_sets` 1,968,829 states in 131 s (two sets, reads, two placements on different sets or a placement beside a block miss) and `pipeline_overlap` 482,101 states in 39 s (two sets of one super-block, reads, three requests in flight). Larger cuts, and three sets for a block miss beside two placements, do not finish within the limit and are not run | `make model` |
-| Mutants (35 rows) | Every row killed or proved equivalent, at most two waived | 32 killed, m13, m37 and m38 proved equivalent by eqy, none waived | `make mutants` in `.ci/run` |
+| Mutants (35 rows) | Every row killed or proved equivalent, at most two waived | 32 killed, m13, m37 and m38 proved equivalent by eqy, none waived, in the last whole run. m36 has since survived its row run (missed, see Known issues) | `make mutants` in `.ci/run` |
 | Cell count, whole slice | None stated | 1,328,284 cells | `make synth` |
 | Macro count, whole slice | None stated | 174 (48 fakeram7_256x256, 88 fakeregfile_128x64, 38 fakeregfile_32x46) | `make synth` |
 | Worst slack, whole slice | Not negative at 333 MHz | -728.6 ps over WC and BC (missed), 42,905 failing endpoints: 36,336 in the tag pipeline, 3,601 in the hold queue, 2,752 in the miss engine, 160 in the predictor, 48 in the set chain and 8 in the attach unit | `make synth` |
@@ -268,11 +268,14 @@ slack, over WC and BC, of the paths that end in it.
   pipeline cycles per miss where 17.8 are allowed (Design Review, row O22). Any stream
   with a fresh hint per super-block is expected to fall short in the same way, and none
   with clean victims is run.
-- `m5_reuse` forces a stage 4 request whose MSHR retires and is allocated again while
+- `m5_reuse` aims at a stage 4 request whose MSHR retires and is allocated again while
   it waits for the near port (Design Review, row M5) as far as the ports allow. The MSHR
-  index and the stage of the read are not visible at the ports. A copy of the slice
-  without the stage 4 fix (mutant m36) fails the test on seeds 1 and 2 through the tag
-  pipeline's `a_near_kept` assertion, not through a port check.
+  index and the stage of the read are not visible at the ports. Stage 4 now hands such a
+  request to the near output buffer, and it waits in stage 4 only while the buffer is
+  full. The test no longer builds that case, so mutant m36, which drops the stage 4 fix,
+  survives it on seed 1. A run with the reads ahead of the request swept from 8 to 18
+  never left a request in stage 4 after its MSHR had retired. Where the case arises, the
+  tag pipeline's `a_s4_unheld_stays` assertion fails on the mutant.
 - `dec_stage4` does not catch mutant m35, which drops the stage 4 term of a decision's
   start. The mutant moves the room that the test measures with block misses by one read,
   and a read that waits in stage 4 or the near output buffer still returns the right data,
