@@ -179,10 +179,15 @@ below are the ones the units rely on.
 #. The miss engine reports a placed line one cycle after the near scheduler takes its
    write. The report sets a bit in one of two line vectors of the MSHR, one for its own
    super-block and one for the relocated neighbor, which are cleared at allocation. The
-   hold queue marks the waiting entries that match the report. A new entry reads the
-   vectors one cycle after its insert, when they already hold the report of that cycle,
-   and it is an entry of the neighbor when its super-block matches the neighbor tag of a
-   relocation. The look-up is registered to keep the insert path short.
+   hold queue marks the waiting entries that match the report. The hold queue takes a
+   request into an input register and inserts it into a free entry in the next cycle. It
+   takes a request only while an entry is free beyond the one the register fills, so a
+   request never waits in the register, and the MSHR of a taken request does not retire
+   before the insert. A new entry reads the vectors one cycle after its insert, when they
+   already hold the report of that cycle and every report made while the request was in
+   the input register, and it is an entry of the neighbor when its super-block matches the
+   neighbor tag of a relocation. The input register and the look-up keep the insert
+   decision and the MSHR counters off the hold output path.
 #. An MSHR can retire after a younger request has found it at the stage 3 lookup and
    before that request reaches stage 4. Stage 4 then sends the request to the near
    scheduler as a hit, because its line is already in place, unless the line failed. Stage

@@ -863,7 +863,8 @@ run.
      - Release order and stability under random ``op_ready`` and a full pool, SLVERR
        releases of failed lines and full writes that end a failure, and per-line release by
        line reports against a model, including two MSHRs moving one line and a relocated
-       neighbor with the same line index
+       neighbor with the same line index, the ready of the input register against the
+       free entries, and line reports in each cycle from the take to after the look-up
    * - ``attach``
      - Attach or pass of every held request against a model (fetched line, arrival, write
        seen, the demanded read in its allocation cycle), copy data and SLVERR answers,

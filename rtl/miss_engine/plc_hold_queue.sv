@@ -50,6 +50,39 @@ module plc_hold_queue
   logic [HOLD_ENTRIES-1:0] nb_q;
   logic [HOLD_ENTRIES-1:0] placed_q;
 
+  // Take a request into the input register
+  // The register inserts in the cycle after it takes a request, so it takes one only while
+  // the pool has a free entry beyond the one it fills in this cycle. A request waiting here
+  // would keep its MSHR from finishing while the pool can be full of requests whose MSHRs
+  // wait behind that MSHR in the set chain.
+  logic in_valid_q;
+  hold_req_t in_req_q;
+  logic free_one;
+  logic free_two;
+
+  always_comb begin
+    free_one = 1'b0;
+    free_two = 1'b0;
+    for (int i = 0; i < HOLD_ENTRIES; i++) begin
+      free_two |= free_one && !valid_q[i];
+      free_one |= !valid_q[i];
+    end
+  end
+
+  assign hold_ready_o = in_valid_q ? free_two : free_one;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= hold_valid_i && hold_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_ready_o) in_req_q <= hold_req_i;
+  end
+
   // Insert into the lowest free entry
   logic [HOLD_IDX_W-1:0] free_idx;
 
@@ -60,19 +93,18 @@ module plc_hold_queue
     end
   end
 
-  assign hold_ready_o = !(&valid_q);
-  assign insert_o = hold_valid_i && hold_ready_o;
-  assign insert_mshr_o = hold_req_i.mshr;
+  assign insert_o = in_valid_q;
+  assign insert_mshr_o = in_req_q.mshr;
 
   always_ff @(posedge clk_i) begin
     if (insert_o) begin
-      req_q[free_idx]    <= hold_req_i.req;
-      mshr_q[free_idx]   <= hold_req_i.mshr;
-      line_q[free_idx]   <= '{sb: hold_req_i.sb, line: hold_req_i.line};
-      failed_q[free_idx] <= hold_req_i.failed;
-      full_q[free_idx]   <= hold_req_i.full;
-      rel_q[free_idx]    <= hold_req_i.rel;
-      demand_q[free_idx] <= hold_req_i.demand;
+      req_q[free_idx]    <= in_req_q.req;
+      mshr_q[free_idx]   <= in_req_q.mshr;
+      line_q[free_idx]   <= '{sb: in_req_q.sb, line: in_req_q.line};
+      failed_q[free_idx] <= in_req_q.failed;
+      full_q[free_idx]   <= in_req_q.full;
+      rel_q[free_idx]    <= in_req_q.rel;
+      demand_q[free_idx] <= in_req_q.demand;
     end
   end
 
@@ -95,7 +127,9 @@ module plc_hold_queue
 
   // Look up the line of a new entry one cycle after its insert. The miss engine answers
   // from line vectors that already hold this cycle's report, so the entry ignores that
-  // report until its neighbour flag is known.
+  // report until its neighbour flag is known. The vectors keep every report since the
+  // allocation of the MSHR, which covers the reports made while the request was in the input
+  // register.
   logic look_valid_q;
   logic [HOLD_IDX_W-1:0] look_idx_q;
   logic [MSHR_W-1:0] look_mshr_q;
@@ -112,8 +146,8 @@ module plc_hold_queue
   always_ff @(posedge clk_i) begin
     if (insert_o) begin
       look_idx_q  <= free_idx;
-      look_mshr_q <= hold_req_i.mshr;
-      look_q      <= '{sb: hold_req_i.sb, line: hold_req_i.line};
+      look_mshr_q <= in_req_q.mshr;
+      look_q      <= '{sb: in_req_q.sb, line: in_req_q.line};
     end
     if (look_valid_q) nb_q[look_idx_q] <= look_nb_i;
   end
@@ -229,10 +263,11 @@ module plc_hold_queue
   `PLC_ASSERT(a_hold_stable, hold_valid_i && !hold_ready_o ##1 hold_valid_i |-> $stable(hold_req_i))
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> near_valid_o && $stable(near_req_o))
   `PLC_ASSERT(a_full_is_write, out_valid_q && out_full_q |-> near_req_o.write)
-  `PLC_ASSERT(a_demand_unfailed, insert_o && hold_req_i.demand |-> !hold_req_i.failed)
+  `PLC_ASSERT(a_demand_unfailed, hold_valid_i && hold_ready_o && hold_req_i.demand |-> !hold_req_i.failed)
   `PLC_ASSERT(a_one_pick, $onehot0(pick))
   `PLC_ASSERT(a_rel_placed, load && rel_q[pick_idx] |-> start_known_q[mshr_q[pick_idx]])
   `PLC_ASSERT(a_pick_if_eligible, |eligible |-> |pick)
+  `PLC_ASSERT(a_ready_room, hold_ready_o == ($countones(~valid_q) > 32'(in_valid_q)))
   `PLC_ASSERT(a_insert_free, insert_o |-> !valid_q[free_idx])
   `PLC_ASSERT(a_look_valid,
               look_valid_q |-> valid_q[look_idx_q] && !(insert_o && free_idx == look_idx_q))

@@ -416,11 +416,12 @@ module plc_miss_engine
   end
 
   // Finish idle MSHRs
-  // A held request in stage 4 keeps its MSHR only in the cycle the hold path takes it, which
-  // s4_take_i gives from registers so that the insert decision stays off this path. A
-  // hand-off inserts only for an MSHR that has not reported op_ready yet. A lookup hit that
-  // waits for a full hold queue does not hold the MSHR back: the tag pipeline sends it as a
-  // hit once the MSHR is gone, because waiting for it here can deadlock.
+  // A held request keeps its MSHR from the cycle the hold path takes it. In that cycle
+  // s4_take_i names it from registers, so that the insert decision stays off this path, and
+  // in the next cycle the hold queue inserts it from its input register. A hand-off inserts
+  // only for an MSHR that has not reported op_ready yet. A lookup hit that waits for a full
+  // hold queue does not hold the MSHR back: the tag pipeline sends it as a hit once the MSHR
+  // is gone, because waiting for it here can deadlock.
   logic [MSHRS-1:0] finish;
   logic [MSHRS-1:0] chain_done;
   logic [MSHRS-1:0] chained_q;
@@ -428,7 +429,8 @@ module plc_miss_engine
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       finish[m] = busy_q[m] && op_ready_q[m] && held_q[m] == '0 &&
-          !(s4_take_i && s4_take_mshr_i == MSHR_W'(m));
+          !(s4_take_i && s4_take_mshr_i == MSHR_W'(m)) &&
+          !(hold_insert_i && hold_insert_mshr_i == MSHR_W'(m));
     end
   end
 
@@ -492,7 +494,7 @@ module plc_miss_engine
   `PLC_ASSERT(a_place_alone, place_valid_i |-> !(alloc && !mshr_defer_i))
   `PLC_ASSERT(a_go_placed, (chain_mshr_go_i & busy_q & ~placed_q) == '0)
   `PLC_ASSERT(a_hit_only_live, cam_query_valid_i |-> (cam_hit & ~busy_q) == '0)
-  `PLC_ASSERT(a_insert_unfinished, hold_insert_i |-> !finish[hold_insert_mshr_i])
+  `PLC_ASSERT(a_insert_unfinished, hold_insert_i |-> busy_q[hold_insert_mshr_i])
   `PLC_ASSERT(a_ready_stays, ($past(op_ready_q & busy_q & ~retire) & ~op_ready_q) == '0)
   `PLC_ASSERT(a_chained_ready, (chained_q & busy_q & ~op_ready_q) == '0)
   `PLC_ASSERT(a_retire_chained, (retire & ~(chained_q | chain_done)) == '0)

@@ -110,6 +110,8 @@ module tb;
 
   entry_t pool[$];
   entry_t snapshot[$];
+  entry_t staged;
+  bit staged_valid = 1'b0;
   int unsigned fifo[MSHRS][2][SB_LINES][$];
   int unsigned outstanding[MSHRS];
   bit [MSHRS-1:0] ready_snapshot;
@@ -201,6 +203,19 @@ module tb;
     end
     if (!drain && !op_ready[m]) early_releases++;
     released++;
+  endtask
+
+  // Insert the request that the input register took last cycle
+  task automatic track_insert();
+    check(insert == staged_valid, $sformatf("insert_o %0d, expected %0d", insert, staged_valid));
+    if (staged_valid) begin
+      check(insert_mshr == MSHR_W'(staged.mshr), "insert_mshr_o is wrong");
+      pool.push_back(staged);
+      fifo[staged.mshr][staged.nb][staged.line].push_back(staged.seq);
+      outstanding[staged.mshr]++;
+      inserted++;
+      staged_valid = 1'b0;
+    end
   endtask
 
   // A request to a failed line leaves by the SLVERR port, except a full write
@@ -310,6 +325,68 @@ module tb;
     check(out.size() == 2 && out[0] == BASE + 3 && out[1] == BASE + 5, $sformatf(
           "op_ready released %p", out));
     $display("hold_queue: directed release done, %0d checks failed", failed);
+  endtask
+
+  // A line placed in the cycle a request is taken, while it waits in the input register, in
+  // the cycle of its look-up and after it, releases the request. A report on another line
+  // of the same MSHR does not.
+  task automatic directed_staged();
+    int unsigned out[$];
+    localparam int unsigned BASE = (1 << (SET_W + SLOT_W - 1)) + 16;
+
+    $display("hold_queue: directed line reports around the input register");
+    @(negedge clk);
+    op_ready   = '0;
+    near_ready = 1'b1;
+    foreach (placed[m]) placed[m] = '0;
+    for (int unsigned at = 0; at < 5; at++) begin
+      int unsigned seq;
+      int unsigned mshr;
+      seq  = BASE + at;
+      mshr = 8 + at;
+      failed_of[seq] = 1'b0;
+      full_of[seq] = 1'b0;
+      demand_of[seq] = 1'b0;
+      late_of[seq] = 1'b0;
+      line_of[seq] = LINE_W'(2);
+      nb_of[seq] = 1'b0;
+      for (int unsigned cycle = 0; cycle < 5; cycle++) begin
+        @(negedge clk);
+        hold_valid = cycle == 0;
+        if (cycle == 0) begin
+          hold_req = '0;
+          hold_req.mshr = MSHR_W'(mshr);
+          {hold_req.req.set, hold_req.req.slot} = (SET_W + SLOT_W)'(seq);
+          hold_req.req.buffer = NBUF_RBUF;
+          hold_req.line = LINE_W'(2);
+        end
+        moved_valid = cycle == at;
+        moved_mshr  = MSHR_W'(mshr);
+        moved_nb    = 1'b0;
+        moved_line  = LINE_W'(at == 4 ? 3 : 2);
+        if (moved_valid) placed[mshr][0][moved_line] = 1'b1;
+        #1;
+        if (cycle == 0) check(hold_ready, $sformatf("request %0d not taken", seq));
+        if (near_valid && near_ready) out.push_back(seq_of(near_req));
+      end
+      @(negedge clk);
+      moved_valid = 1'b0;
+      collect(10, out);
+      if (at < 4) begin
+        check(out.size() == 1 && out[0] == seq, $sformatf(
+              "line placed %0d cycles after the take released %p", at, out));
+      end else begin
+        check(out.size() == 0, $sformatf("a report on another line released %p", out));
+      end
+      out.delete();
+    end
+
+    // op_ready releases the request left
+    @(negedge clk);
+    op_ready = '1;
+    collect(10, out);
+    check(out.size() == 1 && out[0] == BASE + 4, $sformatf("op_ready released %p", out));
+    $display("hold_queue: directed line reports done, %0d checks failed", failed);
   endtask
 
   // An attached request holds its offset from the start slot, which arrives afterwards
@@ -430,6 +507,7 @@ module tb;
       // raise op_ready at random
       for (int unsigned m = 0; m < MSHRS; m++) begin
         if (op_ready[m] && outstanding[m] == 0 && !(hold_valid && hold_req.mshr == MSHR_W'(m)) &&
+            !(staged_valid && staged.mshr == m) &&
             $urandom_range(
                 99
             ) < 10) begin
@@ -474,22 +552,20 @@ module tb;
         end
       end
 
-      // Insert bookkeeping
-      check(insert == (hold_valid && hold_ready), "insert_o does not match the handshake");
+      // Take a request only while the pool has room for it beyond the one taken last cycle
+      check(hold_ready == (HOLD_ENTRIES - pool.size() > 32'(staged_valid)), $sformatf(
+            "hold_ready_o %0d with %0d entries and %0d taken", hold_ready, pool.size(),
+            staged_valid));
       if (!hold_ready) full_cycles++;
+      track_insert();
       if (hold_valid && hold_ready) begin
-        entry_t entry;
-        check(insert_mshr == hold_req.mshr, "insert_mshr_o is wrong");
-        entry.seq = seq_of(hold_req.req);
-        entry.mshr = 32'(hold_req.mshr);
-        entry.nb = nb_of[entry.seq];
-        entry.line = 32'(hold_req.line);
-        entry.placed = 1'b0;
-        entry.look = 1'b1;
-        pool.push_back(entry);
-        fifo[entry.mshr][entry.nb][entry.line].push_back(entry.seq);
-        outstanding[entry.mshr]++;
-        inserted++;
+        staged.seq = seq_of(hold_req.req);
+        staged.mshr = 32'(hold_req.mshr);
+        staged.nb = nb_of[staged.seq];
+        staged.line = 32'(hold_req.line);
+        staged.placed = 1'b0;
+        staged.look = 1'b1;
+        staged_valid = 1'b1;
       end
 
       // Route failed lines to the SLVERR port
@@ -537,6 +613,7 @@ module tb;
     near_ready  = 1'b1;
     repeat (200) begin
       #1;
+      track_insert();
       if (fail_valid || (near_valid && near_ready)) take_release(1'b1);
       @(negedge clk);
     end
@@ -554,6 +631,7 @@ module tb;
     $display("hold_queue: pool full for %0d cycles", full_cycles);
 
     directed();
+    directed_staged();
     directed_offset();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "hold_queue failed");

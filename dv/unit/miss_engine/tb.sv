@@ -22,6 +22,9 @@ module tb;
   logic cam_query_valid;
   cam_query_t cam_query;
   cam_result_t cam_result;
+  logic hold_take;
+  logic [MSHR_W-1:0] hold_take_mshr;
+  cam_query_t hold_take_query;
   logic hold_insert;
   logic [MSHR_W-1:0] hold_insert_mshr;
   cam_query_t hold_insert_query;
@@ -116,8 +119,8 @@ module tb;
       .cam_result_o       (cam_result),
       .hold_insert_i      (hold_insert),
       .hold_insert_mshr_i (hold_insert_mshr),
-      .s4_take_i          (hold_insert),
-      .s4_take_mshr_i     (hold_insert_mshr),
+      .s4_take_i          (hold_take),
+      .s4_take_mshr_i     (hold_take_mshr),
       .hold_look_valid_i  (hold_look_valid),
       .hold_look_mshr_i   (hold_look_mshr),
       .hold_look_i        (hold_look),
@@ -798,6 +801,9 @@ module tb;
     cam_query = '0;
     hold_insert = 1'b0;
     hold_insert_mshr = '0;
+    hold_take = 1'b0;
+    hold_take_mshr = '0;
+    hold_take_query = '0;
     hold_pend = 1'b0;
     hold_pend_mshr = '0;
     hold_release = 1'b0;
@@ -856,10 +862,14 @@ module tb;
       @(negedge clk);
       now++;
 
-      // Look up the line of last cycle's insert, as the hold queue does
+      // Insert last cycle's take from the input register and look up the line of last
+      // cycle's insert, as the hold queue does
       hold_look_valid = hold_insert;
       hold_look_mshr = hold_insert_mshr;
       hold_look = hold_insert_query;
+      hold_insert = hold_take;
+      hold_insert_mshr = hold_take_mshr;
+      hold_insert_query = hold_take_query;
       alloc_pct = ((now / 3000) % 3 == 0) ? 60 : ((now / 3000) % 3 == 1) ? 15 : 5;
 
       // Move-buffer read data from the previous cycle
@@ -1011,14 +1021,14 @@ module tb;
 
       // A held request may wait several cycles for hold-queue space, and is sent as a hit
       // instead if its MSHR retires meanwhile
-      hold_insert = 1'b0;
+      hold_take = 1'b0;
       if (pend_left != 0) begin
         pend_left--;
         if (pend_left == 0) begin
           hold_pend = 1'b0;
           if (live[hold_pend_mshr]) begin
-            hold_insert = 1'b1;
-            hold_insert_mshr = hold_pend_mshr;
+            hold_take = 1'b1;
+            hold_take_mshr = hold_pend_mshr;
           end
         end
       end else if ($urandom_range(99) < 6) begin
@@ -1031,14 +1041,14 @@ module tb;
         end
       end
       place_hold = 1'b0;
-      if (hold_insert) begin
+      if (hold_take) begin
       end else if (place_valid && $urandom_range(99) < 70) begin
-        hold_insert = 1'b1;
-        hold_insert_mshr = place_mshr;
+        hold_take = 1'b1;
+        hold_take_mshr = place_mshr;
         place_hold = 1'b1;
       end else if (mshr_valid && mshr_ready && !mshr_defer && $urandom_range(99) < 70) begin
-        hold_insert = 1'b1;
-        hold_insert_mshr = mshr_alloc_idx;
+        hold_take = 1'b1;
+        hold_take_mshr = mshr_alloc_idx;
       end else if ($urandom_range(99) < 8) begin
         int unsigned m;
         int unsigned total;
@@ -1047,22 +1057,23 @@ module tb;
         total = 0;
         for (int unsigned k = 0; k < MSHRS; k++) if (live[k]) total += mm[k].held;
         if (live[m] && total < HOLD_ENTRIES - 4) begin
-          hold_insert = 1'b1;
-          hold_insert_mshr = MSHR_W'(m);
+          hold_take = 1'b1;
+          hold_take_mshr = MSHR_W'(m);
         end
       end
 
-      // Name the line of the inserted request
-      hold_insert_query = '0;
+      // Name the line of the taken request
+      if (hold_take && live[hold_take_mshr] && !mm[hold_take_mshr].placed) early_holds++;
+      hold_take_query = '0;
       if (place_hold) begin
-        hold_insert_query = '{
+        hold_take_query = '{
             sb: sb_of(mm[place_mshr].op.tag, mm[place_mshr].op.set),
             line: mm[place_mshr].op.line
         };
-      end else if (hold_insert && mshr_valid && mshr_ready && hold_insert_mshr == mshr_alloc_idx) begin
-        hold_insert_query = '{sb: sb_of(mshr_alloc.tag, mshr_alloc.set), line: mshr_alloc.line};
-      end else if (hold_insert && live[hold_insert_mshr]) begin
-        hold_insert_query = pending_query(mm[hold_insert_mshr]);
+      end else if (hold_take && mshr_valid && mshr_ready && hold_take_mshr == mshr_alloc_idx) begin
+        hold_take_query = '{sb: sb_of(mshr_alloc.tag, mshr_alloc.set), line: mshr_alloc.line};
+      end else if (hold_take && live[hold_take_mshr]) begin
+        hold_take_query = pending_query(mm[hold_take_mshr]);
       end
 
       // Hold queue releases a request whose line is in place or whose MSHR has op_ready
@@ -1446,7 +1457,8 @@ module tb;
             x = mm[m];
             check(x.ready_seen && op_ready[m], $sformatf("MSHR %0d retired without op_ready", m));
             check(x.placed, $sformatf("MSHR %0d retired before its placement", m));
-            check(x.held == 0 && !(hold_insert && hold_insert_mshr == MSHR_W'(m)), $sformatf(
+            check(x.held == 0 && !(hold_insert && hold_insert_mshr == MSHR_W'(m)) &&
+                  !(hold_take && hold_take_mshr == MSHR_W'(m)), $sformatf(
                   "MSHR %0d retired with %0d held", m, x.held));
             check(
                 x.reads_done == x.move_src.size() && x.writes_done == x.move_src.size() &&
@@ -1547,7 +1559,6 @@ module tb;
         bit nb;
         nb = hold_insert_query.sb !=
             sb_of(mm[hold_insert_mshr].op.tag, mm[hold_insert_mshr].op.set);
-        if (!mm[hold_insert_mshr].placed) early_holds++;
         mm[hold_insert_mshr].held++;
         mm[hold_insert_mshr].held_keys.push_back(
             nb ? SB_LINES + hold_insert_query.line : hold_insert_query.line);
@@ -1763,10 +1774,6 @@ module tb;
         error_lines[mshr_alloc_idx]  = '0;
         full_lines[mshr_alloc_idx]   = '0;
         evicted[mshr_alloc_idx]      = 1'b0;
-        if (hold_insert && hold_insert_mshr == mshr_alloc_idx) begin
-          mm[mshr_alloc_idx].held++;
-          mm[mshr_alloc_idx].held_keys.push_back(mshr_alloc.line);
-        end
         if (mshr_defer) begin
           mm[mshr_alloc_idx].delay = alloc_delay;
           mm[mshr_alloc_idx].plan_start = alloc_start;
