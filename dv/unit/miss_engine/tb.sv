@@ -1128,14 +1128,23 @@ module tb;
       begin
         logic [SB_ADDR_W-1:0] known[$];
         line_vec_t known_lines[$];
+        line_vec_t open_lines[$];
         for (int unsigned m = 0; m < MSHRS; m++) begin
           if (live[m] || kept[m]) begin
+            line_vec_t open;
+            open = '0;
+            foreach (mm[m].far_lines[i]) open[mm[m].far_lines[i]] = 1'b1;
+            for (int unsigned f = 0; f < FRB_ENTRIES; f++) begin
+              if (fill_pending[f] && frb_mshr[f] == m) open[frb_line[f]] = 1'b1;
+            end
             known.push_back(sb_of(mm[m].op.tag, mm[m].op.set));
             known_lines.push_back(mm[m].op.fetch);
+            open_lines.push_back(open);
           end
           if (rec_valid[m]) begin
             known.push_back(rec_sb[m]);
             known_lines.push_back(rec_lines[m]);
+            open_lines.push_back('0);
           end
         end
         group = '0;
@@ -1163,7 +1172,12 @@ module tb;
           lines.delete();
           full_line.sb = known[k];
           full_line.line = LINE_W'($urandom_range(SB_LINES - 1));
-          for (int unsigned j = 0; j < SB_LINES; j++) if (known_lines[k][j]) lines.push_back(j);
+          // Prefer a line whose far read has not returned, to reach failures after the write
+          for (int unsigned j = 0; j < SB_LINES; j++) if (open_lines[k][j]) lines.push_back(j);
+          if (lines.size() == 0 || $urandom_range(1) == 0) begin
+            lines.delete();
+            for (int unsigned j = 0; j < SB_LINES; j++) if (known_lines[k][j]) lines.push_back(j);
+          end
           if (lines.size() != 0 && $urandom_range(99) < 75)
             full_line.line = LINE_W'(lines[$urandom_range(lines.size() - 1)]);
         end
