@@ -263,7 +263,8 @@ module plc_hold_queue
   `PLC_ASSERT(a_hold_stable, hold_valid_i && !hold_ready_o ##1 hold_valid_i |-> $stable(hold_req_i))
   `PLC_ASSERT(a_near_stable, near_valid_o && !near_ready_i |=> near_valid_o && $stable(near_req_o))
   `PLC_ASSERT(a_full_is_write, out_valid_q && out_full_q |-> near_req_o.write)
-  `PLC_ASSERT(a_demand_unfailed, hold_valid_i && hold_ready_o && hold_req_i.demand |-> !hold_req_i.failed)
+  `PLC_ASSERT(a_demand_unfailed,
+              hold_valid_i && hold_ready_o && hold_req_i.demand |-> !hold_req_i.failed)
   `PLC_ASSERT(a_one_pick, $onehot0(pick))
   `PLC_ASSERT(a_rel_placed, load && rel_q[pick_idx] |-> start_known_q[mshr_q[pick_idx]])
   `PLC_ASSERT(a_pick_if_eligible, |eligible |-> |pick)
