@@ -185,6 +185,8 @@ module plc_tag_pipe
 
   // Hand-off order over the placement and decision entries
   logic [ENTRIES-1:0][ENTRY_W-1:0] turn_q;
+  logic [ENTRIES-1:0][ENTRIES-1:0] turn_hot_q;
+  logic [ENTRIES-1:0] head_hot;
   logic [ENTRY_W:0] turn_count_q;
   logic [ENTRY_W-1:0] head;
   logic [PLACE_W-1:0] head_slot;
@@ -804,11 +806,21 @@ module plc_tag_pipe
     end
   end
 
+  // Keep a one-hot copy of the queue for the wide layout and group selects, so that the
+  // binary head feeds only the hand-off decision and the held request.
+  assign head_hot = turn_hot_q[0];
+
   always_ff @(posedge clk_i) begin
     if (handoff) begin
-      for (int i = 0; i < ENTRIES - 1; i++) turn_q[i] <= turn_q[i+1];
+      for (int i = 0; i < ENTRIES - 1; i++) begin
+        turn_q[i] <= turn_q[i+1];
+        turn_hot_q[i] <= turn_hot_q[i+1];
+      end
     end
-    if (turn_push) turn_q[turn_count_q-(ENTRY_W+1)'(handoff)] <= turn_entry;
+    if (turn_push) begin
+      turn_q[turn_count_q-(ENTRY_W+1)'(handoff)] <= turn_entry;
+      turn_hot_q[turn_count_q-(ENTRY_W+1)'(handoff)] <= ENTRIES'(1) << turn_entry;
+    end
   end
 
   // Hand off the head entry once every receiver it needs is ready. No receiver's ready
@@ -830,15 +842,27 @@ module plc_tag_pipe
       head_hold_needed = 1'b1;
       head_mshr_needed = 1'b0;
       off_set_idx = place_set_idx[head_slot];
-      off_set = place_set[head_slot];
     end else begin
       head_ready = dec_done;
       head_group_needed = dec_group_needed;
       head_hold_needed = dec_hold_needed;
       head_mshr_needed = dec_mshr_needed;
       off_set_idx = dec_req.set;
-      off_set = dec_set;
     end
+  end
+
+  // Select the head's layout and victim group by the one-hot head
+  always_comb begin
+    logic [TAG_SET_W-1:0] set_bits;
+    logic [$bits(victim_group_t)-1:0] group_bits;
+    set_bits = {TAG_SET_W{head_hot[DECIDE]}} & TAG_SET_W'(dec_set);
+    group_bits = {$bits(victim_group_t){head_hot[DECIDE]}} & $bits(victim_group_t)'(dec_group);
+    for (int p = 0; p < PLACES; p++) begin
+      set_bits |= {TAG_SET_W{head_hot[p]}} & TAG_SET_W'(place_set[p]);
+      group_bits |= {$bits(victim_group_t){head_hot[p]}} & $bits(victim_group_t)'(place_group[p]);
+    end
+    off_set = tag_set_t'(set_bits);
+    group_o = victim_group_t'(group_bits);
   end
 
   // Let a hit that has already waited one cycle for a hand-off to its bank go first, so
@@ -860,7 +884,6 @@ module plc_tag_pipe
   assign mshr_alloc_o = dec_alloc ? dec_mshr : link_any ? link_op_q[link_slot] : miss_op;
   assign mshr_defer_o = !dec_alloc;
   assign group_valid_o = handoff && head_group_needed;
-  assign group_o = head_place ? place_group[head_slot] : dec_group;
   assign place_valid_o = handoff && head_place;
   assign place_mshr_o = place_mshr[head_slot];
   assign place_start_o = place_start[head_slot];
@@ -1235,6 +1258,7 @@ module plc_tag_pipe
   `PLC_ASSERT(a_one_alloc, $onehot0({s3_alloc, link_any, dec_alloc}))
   `PLC_ASSERT(a_link_one, $onehot0(link))
   `PLC_ASSERT(a_link_busy, link != '0 |-> (link & place_busy) == link)
+  `PLC_ASSERT(a_head_hot, head_valid |-> head_hot == ENTRIES'(1) << head)
   `PLC_ASSERT(a_handoff_linked, place_valid_o |-> linked_q[head_slot])
   `PLC_ASSERT(a_group_together, group_valid_o && group_ready_i |-> handoff)
   `PLC_ASSERT(a_entry_sets_apart, sets_apart(entry_busy, entry_set_idx))
