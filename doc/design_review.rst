@@ -17,7 +17,9 @@ is a known issue in ``known_failures.txt``. Later work that changes the architec
 reviewed the same way and adds rows here. Rows W1 to W6 come from the review of the
 pipelined victim read-out, and W7 and W8 from its measurement. Rows F1 to F3 are far read
 error answers that depended on when a failing far read returned, found after the
-implementation.
+implementation. Rows T1 to T4 come from the re-timing that keeps the near scheduler's ready,
+the attach decision and the hold queue insert off the paths between units, and from its
+review.
 
 .. list-table::
    :header-rows: 1
@@ -733,6 +735,53 @@ implementation.
        write. The clear is applied before a failure that arrives in the same cycle.
      - ``r6_full_write_refetch`` passes on the default build and on 64 sets. Before the fix
        it answered the partial write OKAY.
+   * - T1
+     - Stage 4 passes a hit to the near output buffer while the near scheduler refuses it,
+       and the next request, a super-block miss of the same set, starts its placement. The
+       placement's victim read-out of a slot that the hit reads can reach the near
+       scheduler first, so the hit returns the evicted line's new contents.
+     - Stale data
+     - A placement, block miss, maintenance or repair step leaves stage 3 only when the
+       buffer is empty and stage 4 is empty or hands its held request to the hold queue,
+       all from registers. A miss right behind a hit starts one cycle later than before.
+     - ``near_stall_then_evict`` passes on the default build and on 64 sets, with the order
+       reached in 22 of 32 rounds on each build. ``dec_stage4`` and ``dec_stage4_write``
+       pass.
+   * - T2
+     - A read of a failed line reaches stage 4 while an older hit of the same ID waits in
+       the near output buffer. The SLVERR answer, which has no ready, is given at once and
+       overtakes the hit's data.
+     - Wrong response order per ID
+     - A request answered SLVERR leaves stage 4 only with the buffer empty.
+     - ``fail_behind_hits`` passes on the default build and on 64 sets, with the order
+       reached in all 16 rounds.
+   * - T3
+     - The hold queue takes a request into its input register whenever an entry is free.
+       The pool then fills with requests held on younger MSHRs of one set, the register
+       keeps a request of the oldest MSHR of that set, and that MSHR cannot finish while
+       its request waits. The younger MSHRs get no go from the set chain, so nothing
+       drains.
+     - Deadlock
+     - The register takes a request only while an entry is free beyond the one it fills in
+       that cycle, so it always inserts in the next cycle, and ``finish`` excludes the MSHR
+       in the take cycle (from the registered stage 4 request) and in the insert cycle.
+     - Found in the design of the change, never built. ``held_at_finish`` passes on the
+       default build and on 64 sets, ending the fetch with the pool full in 12 of 20
+       rounds. The hold queue bench checks the ready rule against the free entries.
+   * - T4
+     - An MSHR index k keeps a repair record of an older failure, so its next fill of
+       super-block B stays busy after it has left its set chain. A partial write W to a good
+       line of B is held on k and released at once, but waits behind other eligible
+       entries of the hold queue. A younger super-block miss of the set evicts B, and its
+       victim group gets go from the chain, which no longer holds k. The read-out of W's
+       line can reach the near scheduler before W, so the write-back carries the old data
+       and W is lost after its OKAY.
+     - Lost write
+     - None in this design. A fix would let the CAM and stage 4 treat an MSHR that has left
+       its chain as no longer holding requests (``busy`` and not ``chained``), so that such
+       a request is decided as a hit.
+     - Found by review, worked by hand from the RTL. ``held_on_failed_mshr`` aims at it
+       (Known issues).
 
 Known issues
 ============
