@@ -152,9 +152,11 @@ at BC after detailed routing.
 Because every unit is timed against the port delays of the SDC, a path that crosses units,
 and the reset net from the synchronizer, is checked only by ``make synth`` (Slice timing).
 
-Three units have been laid out with these port clocks in one ``make pnr`` run
-(``PNR_JOBS=3``, ``NUM_CORES=2``), and all three meet every criterion. Every unit is at 64
-sets, and every run ended with no DRC violation and no unrouted net.
+Four units have been laid out with these port clocks, and all four meet every criterion.
+Every unit is at 64 sets, and every run ended with no DRC violation and no unrouted net.
+The set chain, the CSR and the front end were run together (``PNR_JOBS=3``,
+``NUM_CORES=2``), and their RTL has not changed since. The footprint predictor was run
+alone with ``NUM_CORES=2`` on a machine shared with two whole-slice syntheses.
 
 .. list-table::
    :header-rows: 1
@@ -199,17 +201,39 @@ sets, and every run ended with no DRC violation and no unrouted net.
      - +28.3
      - 105.7, 183.6
      - 144.7
+   * - Footprint predictor
+     - 19,230
+     - 20
+     - 1,990.8
+     - +722.2
+     - +102.4
+     - +1,881.1
+     - +16.1
+     - 191.4, 301.7
+     - 246.6
 
 The cells after layout include the tap cells and the clock, hold and repair buffers that
-the flow adds. In all three units the worst hold path at BC runs from a register to an
-output port (``grp_go_o[0]``, ``maint_lo_o[2]`` and ``wr_drained_o``). Paths from input ports into
-registers and macros have at least +39.2 ps of hold slack at BC, the worst slack of all
-paths into registers and macros of the front end.
+the flow adds. In the first three units the worst hold path at BC runs from a register to
+an output port (``grp_go_o[0]``, ``maint_lo_o[2]`` and ``wr_drained_o``). Paths from input
+ports into registers and macros have at least +39.2 ps of hold slack at BC in those units.
 
-The three runs took 11 minutes (set chain), 25 minutes (CSR) and 28 minutes (front end)
-on the shared machine. Detailed routing of the front end took 22 minutes and peaked at
-3.9 GB. The far scheduler, the hold queue, the predictor and the seven units past 40,000
-cells have not been laid out with these constraints, so they have no layout figures.
+The three runs took 11 minutes (set chain), 25 minutes (CSR) and 28 minutes (front end),
+and detailed routing of the front end peaked at 3.9 GB. Detailed routing of the predictor
+took 1 h 46 min and peaked at 8.5 GB, and its first iteration ended with 4,725
+violations that later iterations removed.
+
+Detailed routing needs far more memory per cell on the larger units, so ``make pnr`` lays
+out one unit at a time on every core by default (``PNR_JOBS=1``, ``NUM_CORES`` set to the
+core count). In runs with three units at once, the kernel stopped detailed routing of the
+victim selector (11.4 GB at 60% of its first iteration, 4,727 violations) and of the near
+scheduler at 32 lines (17.3 GB at 60% of its first iteration, 13,388 violations) for lack
+of memory. The far scheduler was stopped by hand at 90% of its first iteration (11.9 GB,
+6,260 violations), and the hold queue, before its input register was added, at the end of
+its first iteration (5,806 violations after 37 minutes, 6.7 GB). The hold queue, the far
+scheduler, the victim selector and the near scheduler have no complete layout, and the
+response scheduler, attach unit, write-back engine, miss engine and tag pipeline, each
+past 100,000 cells at 64 sets and 64 lines in the table above, have not been started
+(README, Known issues).
 
 Slice timing
 ============

@@ -89,7 +89,7 @@ from the repository root. Build output goes to `build/`, or to the folder you gi
 | `make synth` | ASAP7 synthesis, one module at a time, setup timing at the slow and fast corners, recovery and removal of the reset tree against its budget, and a table of cells, flip-flops, macros and worst slack per unit. Fails on negative slack, outside CI |
 | `make gls` | Runs one top-level test (`smoke`, seed 1) on the synthesized 64-set netlist in Verilator, outside CI |
 | `make xcheck` | Starts the 64-set netlist from X in Icarus Verilog and checks that every control output is known after reset, outside CI |
-| `make pnr` | ASAP7 layout of each unit at 64 sets, two at a time, and a summary of the results, outside CI |
+| `make pnr` | ASAP7 layout of each unit at 64 sets, one at a time on every core, and a summary of the results, outside CI |
 
 `make test-ref`, `make test-unit` and `make test-top` run one part of the tests. The
 top-level regression list is `dv/tests/cases/regression.txt`, and the tests that are
